@@ -1,0 +1,587 @@
+Flamingo-OFDMRX interface specification
+=========================================
+
+Flamingo-OFDMRX finds WirelessMAN-OFDM downlink frames on up to 32
+channelized carriers, measures each frame's start to the input sample and
+its carrier offset, and delivers equalized subcarriers. Samples enter on an
+AXI4-Stream slave with no backpressure, records leave on an AXI4-Stream
+master, and software programs the block over APB4. Everything runs on one
+clock (``clk``, 425 MHz).
+
+This document is what the ports and registers show. It is written so that
+a testbench and a reference model can be built from it alone. The
+algorithm follows *Data-Aided Frame Timing Synchronization for IEEE 802.16e
+TDD OFDM Downlink* (chapters 4 and 5), and the numbers that matter are
+restated here.
+
+Parameters
+----------
+
+=============== ============= ===========================================
+Parameter       Values        Meaning
+=============== ============= ===========================================
+``NUM_STREAMS`` 1, 8, 32      streams served; the round stays 32 slots
+``SAMPLE_W``    12 to 16      bits kept per sample component
+``APB_ADDR_W``  16            APB address width
+=============== ============= ===========================================
+
+Ports
+-----
+
+================= ===== ========== ==========================================
+Port              Dir   Width      Use
+================= ===== ========== ==========================================
+``clk``           in    1          the only clock
+``rst_n``         in    1          asynchronous assert, synchronized release
+``s_axis_tvalid`` in    1          a sample beat is present
+``s_axis_tdata``  in    32         I in [15:0], Q in [31:16], s2.13 each
+``s_axis_tid``    in    5          stream number
+``s_axis_tuser``  in    64         the sample's input time
+``m_axis_tvalid`` out   1          record beat present
+``m_axis_tready`` in    1          sink accepts
+``m_axis_tdata``  out   128        record beat
+``m_axis_tid``    out   5          stream number of the record
+``m_axis_tuser``  out   2          beat type (0 FRAME, 1 SYMBOL header, 2 data)
+``m_axis_tlast``  out   1          last beat of a record
+``paddr``         in    16         APB4 byte address
+``psel``          in    1
+``penable``       in    1
+``pwrite``        in    1
+``pwdata``        in    32
+``pstrb``         in    4
+``pprot``         in    3          ignored
+``prdata``        out   32
+``pready``        out   1          high outside reset, no wait states
+``pslverr``       out   1          see the register rules
+``irq``           out   1          level, ``IRQ_STATUS & IRQ_ENABLE`` non-zero
+================= ===== ========== ==========================================
+
+Every cycle of ``clk`` is counted by a free-running 20-bit cycle counter
+that starts at zero when reset is released. The *arrival cycle* of an input
+beat is the cycle in which ``s_axis_tvalid`` is sampled high with it.
+
+Samples and fixed-point formats
+-------------------------------
+
+Each input component is a 16-bit two's-complement number in s2.13 (a sign
+bit, two integer bits and 13 fraction bits, range -4 to just under 4). The
+block keeps ``SAMPLE_W`` bits of it: it adds half of the lowest kept bit,
+drops the ``16 - SAMPLE_W`` low bits and saturates at the largest positive
+value. For example, at ``SAMPLE_W = 12`` the input 0x0009 becomes 0x0010
+and 0x7FF9 saturates to 0x7FF0. Everywhere else a dropped bit is rounded
+the same way (half up) unless a field says otherwise.
+
+The input time is a 64-bit count in the digitizer's own units. The block
+stores its low 20 bits with every sample and rebuilds the full time from the
+stream's latest time. For that to be exact, the times of the 1,024 most
+recent samples of a stream must lie within 2^20 units of its latest sample,
+which holds for any time step under 1,024 units a sample. The counter may
+wrap through zero. Times are compared and rebuilt modulo 2^64.
+
+Input stream
+------------
+
+One beat a cycle may arrive. There is no ``tready``: the block never stalls
+the input, and each beat ends in exactly one of these outcomes.
+
+============================== ==================================== =====================
+Condition (first that applies) Outcome                              Counted in
+============================== ==================================== =====================
+block in reset                 ignored                              nothing
+``tid >= NUM_STREAMS``         dropped                              ``BAD_TID``
+stream disabled                dropped                              ``DISABLED`` (stream)
+stream's input FIFO full       dropped                              ``OVERFLOW`` (stream)
+otherwise                      written to the FIFO                  ``ACCEPTED`` (stream)
+============================== ==================================== =====================
+
+Each stream's FIFO holds four samples. Stream ``s`` owns slot ``s`` of a
+32-cycle round (cycle counter modulo 32), and its slot pops one sample if
+there is one, so a stream can take one sample every 32 cycles (13.28 Msps).
+At 11 Msps the FIFO only absorbs bursts from the channelizer. A sample
+already in the FIFO when its stream is disabled is popped and discarded,
+and counted in ``FLUSHED``. So for every stream, beats sent in the stream's
+TID outside reset equal ``ACCEPTED + OVERFLOW + DISABLED``, and ``ACCEPTED``
+equals the samples processed plus ``FLUSHED`` plus those still queued.
+
+Every sample a stream processes gets the next value of the stream's 32-bit
+*sample index*, which starts at zero after reset, continues across restarts
+and wraps modulo 2^32. Indices below are sample indices of the stream.
+
+Detection
+---------
+
+Correlator
+~~~~~~~~~~
+
+For every processed sample ``r(n)`` the block updates four running sums.
+With ``CP`` the stream's prefix length (64, 32, 16 or 8 samples for 1/4,
+1/8, 1/16, 1/32):
+
+.. code-block:: text
+
+   P64(n)  = sum_{k=0}^{191+CP} r(n-k) conj(r(n-k-64))
+   R64(n)  = sum_{k=0}^{191+CP} |r(n-k)|^2
+   P128(n) = sum_{k=0}^{127+CP} r(n-k) conj(r(n-k-128))
+   R128(n) = sum_{k=0}^{127+CP} |r(n-k)|^2
+
+These windows give each lag one full match at the end of a periodic
+section: lag 64 at the end of section A (4 x 64 repetition) and lag 128 at
+the end of section A and again at the end of section B (2 x 128). The sums
+are exact integers in units of 2^-26 and are updated by the entering and
+leaving terms, so they never drift.
+
+A sample whose index is below the stream's *correlator start* counts as
+zero in every sum. The correlator start is the index of the first sample
+after the stream last entered search. The metric is compared only at gated
+samples, those with ``n - start >= 255 + CP``, so the first compare happens
+exactly when a preamble that began on the first sample after a restart
+completes section A.
+
+The metric ``M(n) = |P(n)|^2 / R(n)^2`` is never divided. P and R are
+shifted right together until the largest of ``|Re P|``, ``|Im P|`` and R
+fits 18 signed bits, then ``A = Re^2 + Im^2`` and ``B = R^2`` are formed and
+cut to 18-bit mantissas with one shared shift (truncation). ``M >= thr``
+means ``A * 2^16 >= thr * B`` with ``thr`` in Q0.16, and ``M1 > M2`` means
+``A1 * B2 > A2 * B1``. The model computes the metric in floating point, and
+the bounds below allow for the mantissa truncation.
+
+Per-stream state machine
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+=========== ===================================================== ===========================
+State       Leaves when                                           To
+=========== ===================================================== ===========================
+IDLE (0)    the stream is enabled                                 SEARCH
+SEARCH (1)  a gated sample has ``M64 >= THR64`` (and R64 > 0)     PLATEAU
+PLATEAU (2) a sample has ``M64 < THR64``                          WAIT_B
+PLATEAU (2) the plateau has lasted 256 + 2 CP samples             SEARCH (false detection)
+WAIT_B (3)  sample ``d^ + S + 16`` has been processed             JOB (job posted)
+JOB (4)     the decision arrives, found                           TRACK
+JOB (4)     the decision arrives, not found                       SEARCH (false detection)
+TRACK (5)   the last symbol window of the frame has been read     SEARCH
+=========== ===================================================== ===========================
+
+Entering SEARCH copies the stream's CONFIG, THRESHOLD and PLACEMENT
+registers into its working set and sets the correlator start to the next
+sample, which clears the sums.
+
+The *first peak* is the best lag-128 position of the plateau. The first
+sample of the plateau sets it, and later plateau samples replace it only
+with a strictly larger ``M128`` (the earliest wins a tie). It is frozen when
+the plateau ends and is not changed in WAIT_B, so the section-B peak 256 +
+CP samples later can never replace it. The predicted last sample of section
+B is ``d^ = first peak + 256 + CP``.
+
+Frequency offset
+~~~~~~~~~~~~~~~~
+
+The lag-64 and lag-128 sums of the first peak (``P64a``, ``P128a``) and the
+lag-128 sum at ``d^`` (``P128b``) give the estimate, in subcarrier spacings
+(one spacing is ``fs / 256``, so 31.25 kHz at 8 Msps):
+
+.. code-block:: text
+
+   e64  = angle(P64a) * 2 / pi                    (range +/-2)
+   e128 = angle(P128a + P128b) / pi               (range +/-1)
+   e    = e128 + 2k, k in {-1, 0, 1} minimizing |e - e64|, ties to k = 0
+
+The CFO field is ``round(e * 2^13)`` as a signed 16-bit number. The
+derotator applies ``exp(-j 2 pi e i / 256)`` to sample ``i``, with the
+phase computed from the sample's index, so windows read in any order need
+no running state.
+
+Fine timing
+~~~~~~~~~~~
+
+When sample ``d^ + S + 16`` has been processed the stream posts one job.
+Jobs are served in order. A job derotates the samples from
+``d^ - S - E - 511 - 2 CP`` to ``d^ + S + 16`` with its CFO estimate
+(``y``, samples before the correlator start read as zero) and evaluates the
+combined metric of section A and section B for ``d`` in ``[d^ - S, d^ + S]``:
+
+.. code-block:: text
+
+   PA(d) = sum_{k=0}^{127+CP} y(d-256-CP-k) conj(y(d-384-CP-k))
+   RA(d) = sum_{k=0}^{127+CP} |y(d-256-CP-k)|^2
+   z(i)  = y(i) + g b(i-u)  for 0 <= i-u < 256+CP,  y(i) elsewhere
+   PB(d) = sum_{k=0}^{127+CP} z(d-k) conj(z(d-k-128))
+   RB(d) = sum_{k=0}^{127+CP} |z(d-k)|^2
+   M(d)  = |PA + PB|^2 / (RA + RB)^2
+
+The pseudo-path ``g b`` is the time-domain section-B reference with its
+prefix, ``b(m) = ref((m - CP) mod 256)``, placed ``lambda`` samples ahead of
+the predicted section-B start (``u = d^ - 255 - CP - lambda``) and scaled by
+``g = 2^(x - ALPHA_SHIFT)``, a shift only. The exponent ``x`` follows the
+stream's own level: with ``m`` the position of the leading one of
+``R128`` at the first peak, ``x = floor((m - 33) / 2)`` clamped to -12 to
+2 (-12 when that sum is zero). ``g = 0`` when PSEUDO_ENABLE is clear or no
+reference has been built. The pseudo-path enters the section-B sums only;
+the samples themselves stay clean.
+
+The peak ``d_pk`` is the ``d`` with the largest ``M`` (the earliest wins a
+tie). If ``M(d_pk) < THR128`` the job is a false detection.
+
+First arrival
+~~~~~~~~~~~~~
+
+The clean samples are cross-correlated with the sign of the first 128
+reference samples, ``s(k) = sgn(Re ref(k)) - j sgn(Im ref(k))`` with
+``sgn(0) = +1``:
+
+.. code-block:: text
+
+   c(l) = sum_{k=0}^{127} y(d_pk - 255 + l + k) s(k),   l = -E .. 15
+
+``E`` is XCORR_EARLY (at most 48). ``C = max |c(l)|^2``, and the first
+arrival ``l_fa`` is the smallest ``l`` with ``|c(l)|^2 >= C * 2^-ARRIVAL_SHIFT``.
+Section B repeats every 128 samples, so every path has a replica 128 lags
+away, and the early reach must stay below 128 lags minus the delay spread.
+The first sample of section B's body is then ``b0 = d_pk - 255 + l_fa``.
+
+When the first path lies more than ``E`` samples ahead of the strongest one,
+the rule can only find the strongest path or a replica inside the window.
+SUI-6 at 8 or 11 Msps with its 14 us echo stronger than the direct path is
+such a case. The block reports the placement that the rule gives, and the
+model reproduces it. A scan of the far lags that sets ``far_path`` in the
+quality field is specified below but not yet built (see the known issues in
+the README).
+
+The fractional timing is the vertex of a parabola through ``|c|^2`` at
+``l_fa - 1``, ``l_fa`` and ``l_fa + 1``, ``(c- - c+) / (2 (c- - 2 c0 + c+))``,
+clamped to -0.5 to 0.5 and given as a signed 8-bit number in 1/128 sample.
+It is zero at the window edges or where the curvature is not negative.
+
+Decision
+~~~~~~~~
+
+============================ ==========================================================
+Item                         Value
+============================ ==========================================================
+frame start index ``F``      ``b0 - 256 - 2 CP`` (first sample of section A's prefix)
+frame start time             the input time of sample ``F``, exactly
+section-B window start       ``b0 - BACKOFF``
+symbol ``k`` window start    ``b0 - BACKOFF + (k + 1)(256 + CP)``, k = 0 is the FCH
+decided last B sample ``e``  ``b0 + 255``
+============================ ==========================================================
+
+A FRAME is released on the output exactly ``DECISION_LATENCY = 17,000``
+cycles after the arrival cycle of sample ``e``, while ``m_axis_tready`` stays
+high. The constant is derived as follows.
+
+=============================================================== ==========
+Term                                                            Cycles
+=============================================================== ==========
+``e`` to the posting sample, at most ``2 S + E + 16`` = 128
+samples at 8 Msps (53.125 cycles a sample)                      6,800
+slot pipeline and CFO estimate                                  96
+31 jobs queued ahead and the job itself, 300 cycles each        9,600
+header hand-over to the output                                  16
+total, rounded up with margin                                   17,000
+=============================================================== ==========
+
+A decision that is ready less than 8 cycles before its release cycle goes
+out as soon as it can, with ``late`` set in its quality, and is counted in
+``LATE``. At rates below 8 Msps late decisions are expected.
+
+Demodulation
+------------
+
+Windows
+~~~~~~~
+
+After a frame is found the block reads 256-sample windows from its
+1,024-sample history of the stream, derotated with the frame's CFO: first
+the section-B window, then ``SYMBOLS`` symbol windows. The section-B window
+is read as soon as the decision exists. Symbol windows are read only after
+the stream's FRAME record has left, so a stream's FRAME always precedes its
+SYMBOL records. Among the windows that are ready, the one closest to being
+overwritten goes first (slack ``w + 1024 - written`` in samples of its own
+stream, the lower stream on a tie). A window whose first sample has been
+overwritten is dropped, counted in ``EVICTED``, and the stream goes on with
+its next window.
+
+FFT
+~~~
+
+The shared FFT takes one sample a cycle, windows of any stream back to
+back, and computes ``X(k) = (1/16) sum_n x(n) exp(-j 2 pi k n / 256)``
+(inverse: ``+j``) with 18-bit outputs of 13 fraction bits, saturating. Its
+error against the exact transform is at most 4 LSB RMS and 16 LSB peak for
+inputs of RMS 0.3. Subcarrier ``k`` is bin ``k`` for ``k >= 0`` and bin
+``k + 256`` otherwise. The used subcarriers are -100 to -1 and 1 to 100,
+and the pilots are -88, -63, -38, -13, 13, 38, 63 and 88.
+
+Channel estimate
+~~~~~~~~~~~~~~~~
+
+From the section-B window, with ``X(k)`` the preamble table entry:
+
+.. code-block:: text
+
+   H(k)   = Y(k) conj(X(k)) / |X(k)|^2                    even used k
+   H(k)   = (H(k-1) + H(k+1)) / 2                         odd k, 3 <= |k| <= 99
+   H(+-1) = H(+-2)
+   sigma2 = (1/100) sum_{odd used k} |Y(k)|^2
+   rel(k) = min(65535, round(16 |H(k)|^2 / sigma2))       65535 when sigma2 = 0
+
+The block stores ``1 / H(k)`` and ``rel(k)`` for every stream and used
+subcarrier. Reciprocals use a table seed and a Newton step.
+
+Pilot tracking and slip
+~~~~~~~~~~~~~~~~~~~~~~~
+
+For each symbol, ``Zp = Y(p) / H(p)`` on the pilots. Each pilot's BPSK sign
+is decided against the previous symbol's common phase (zero for the first
+symbol of a frame), ``sp = sign(Re(Zp exp(-j phi_prev)))`` with +1 for zero.
+Then, with ``Z'p = sp Zp``:
+
+.. code-block:: text
+
+   phi   = angle(sum_p Z'p)
+   delta = angle(sum_{p in 13,38,63,88} Z'p conj(Z'-p)) * 256 / (2 pi 101)
+
+``delta`` is the window's timing offset in samples (positive when the window
+starts late). When ``delta > 0.5`` the stream's windows that have not been
+read yet move one sample earlier, and when ``delta < -0.5`` one sample later
+(``SLIPS`` counts them). The slip reaches the first window of the stream
+whose read has not started when the slip is posted. With the FFT not
+queueing, that is the symbol after the next one at 11 Msps and the next one
+when the channel estimator finishes before the next window is complete.
+Each SYMBOL record carries its own ``delta``, so a user can always relate the
+values to the window actually used.
+
+Equalization
+~~~~~~~~~~~~
+
+For the 200 used subcarriers in the order -100 to -1, 1 to 100:
+
+.. code-block:: text
+
+   out(k) = Y(k) / H(k) * exp(-j (phi + 2 pi k delta / 256))
+
+rounded to s2.13 and saturated, with ``rel(k)`` attached.
+
+Output records
+--------------
+
+Every record starts with a one-beat header. A FRAME record is the header
+alone, with ``tlast`` set. A SYMBOL record is a header and 100 data beats,
+two subcarriers a beat, with ``tlast`` on the last data beat. ``tid`` is the
+stream. SYMBOL records leave whole and in order per stream. A FRAME header
+may be placed between two beats of another stream's SYMBOL record (AXI4-Stream
+allows interleaving of different TIDs), but never inside a record of its own
+stream, and it leaves only after every earlier record of its own stream.
+
+FRAME header (``tuser = 0``):
+
+=========== ====== =============================================================
+Bits        Field  Meaning
+=========== ====== =============================================================
+127:64      time   input time of the frame's first sample
+63:48       cfo    signed, 2^-13 subcarrier spacing
+47:40       frac   signed, 1/128 sample
+39          far    first path may lie beyond the early reach (not yet built, 0)
+38          late   released after its due cycle
+37          low    ``M(d_pk) < 2 THR128``
+36:32       metric ``min(31, floor(32 M(d_pk)))``
+31:16       frame  the stream's count of found frames before this one
+15:12       epoch  the stream's epoch when the job was posted
+11:0        0
+=========== ====== =============================================================
+
+SYMBOL header (``tuser = 1``):
+
+=========== ====== =============================================================
+Bits        Field  Meaning
+=========== ====== =============================================================
+127:64      time   input time of the first sample of the symbol's FFT window
+63:48       cfo    as in FRAME
+47:40       frac   ``round(128 delta)``, saturated
+39:24       phase  ``phi``, signed, pi = 2^15
+23:16       symbol 0 for the FCH, then 1, 2, ...
+15:0        frame  frame count of the FRAME it belongs to
+=========== ====== =============================================================
+
+Data beat (``tuser = 2``): subcarrier ``2i`` of the list in bits 63:0 and
+``2i + 1`` in bits 127:64, each laid out as below.
+
+=========== ============================================
+Bits        Field
+=========== ============================================
+63:55       subcarrier number, signed
+54:48       0
+47:32       ``rel(k)``, unsigned Q12.4
+31:16       Q of ``out(k)``, s2.13
+15:0        I of ``out(k)``, s2.13
+=========== ============================================
+
+The output buffer holds whole records. When the sink has stalled and a
+SYMBOL record would not fit, the record is dropped whole and counted in
+``DROPPED``. With ``tready`` high every cycle is a beat boundary and no two
+FRAME headers share a release cycle, because their last section-B samples
+arrived in different cycles. A FRAME held back by a stalled sink leaves at
+the first beat boundary after its release cycle and is counted in
+``STALLED``, apart from late decisions. Two held FRAMEs leave in release
+order.
+
+Registers
+---------
+
+APB4 accesses take no wait states. ``pslverr`` is returned, and the access
+has no effect, for an unmapped address, a write to a read-only register, a
+per-stream address of a stream at or above ``NUM_STREAMS``, a preamble table
+write or BUILD while STATUS.IDLE is clear, and a table write with
+``pstrb`` other than 0xF. Other writes update only the byte lanes that
+``pstrb`` enables. Write-one and clear-on-write registers act when any lane
+is enabled.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+========= ============ ====== ============================================================
+Offset    Name         Access Fields (reset value)
+========= ============ ====== ============================================================
+0x0000    ID           RO     0x464D4701
+0x0004    PARAMS       RO     [5:0] NUM_STREAMS, [12:8] SAMPLE_W, [31:16] 1062 (17,000 / 16)
+0x0008    CONTROL      W1     [0] BUILD: run the inverse FFT of the table (reads 0)
+0x000C    STATUS       RO     [0] IDLE, [1] BUILD_PENDING, [2] REF_READY (all 0)
+0x0010    IRQ_STATUS   W1C    sticky event bits, below (0)
+0x0014    IRQ_ENABLE   RW     same bits (0)
+0x0018    BAD_TID      RC     beats with a bad TID; any write clears (0)
+0x001C    ENABLE       RW     bit ``s`` enables stream ``s`` (0)
+0x0020    RESTART      W1     bit ``s`` restarts stream ``s`` (reads 0)
+0x4000    TABLE[b]     RW     preamble table, bin ``b`` at 0x4000 + 4b: [15:0] I, [31:16] Q, s2.13
+========= ============ ====== ============================================================
+
+IDLE is set when every stream is disabled, every input FIFO is empty and no
+job, window, symbol or record is in flight. The table is a RAM: a reset
+leaves its contents alone, and it powers up unknown.
+
+IRQ_STATUS bits: 0 overflow, 1 bad TID, 2 dropped record, 3 evicted window,
+4 late decision, 5 false detection, 6 frame found, 7 build done, 8 stale
+item discarded, 9 FRAME stalled by the sink.
+
+Per-stream registers
+~~~~~~~~~~~~~~~~~~~~
+
+Stream ``s`` has its block at 0x1000 + 0x80 s.
+
+====== ========== ====== ===================================================================
+Offset Name       Access Fields (reset value)
+====== ========== ====== ===================================================================
+0x00   CONFIG     RW     [1:0] CP_SEL (0), [2] PSEUDO_ENABLE (1), [5:4] ALPHA_SHIFT (1),
+                         [14:8] LAMBDA (33), [21:16] SEARCH_HALF S (32), [30:24] XCORR_EARLY E (32)
+0x04   THRESHOLD  RW     [15:0] THR64 (0x6000), [31:16] THR128 (0x8000), both Q0.16
+0x08   PLACEMENT  RW     [2:0] ARRIVAL_SHIFT (2), [13:8] BACKOFF (4), [23:16] SYMBOLS (4)
+0x0C   STATE      RO     [2:0] state, [11:8] epoch
+0x40+4c COUNTER c RC     32-bit wrapping counters, below; any write clears
+====== ========== ====== ===================================================================
+
+CP_SEL 0 to 3 is a prefix of 1/4, 1/8, 1/16, 1/32. SEARCH_HALF above 32
+acts as 32 and XCORR_EARLY above 48 acts as 48. ALPHA_SHIFT 0 to 3 scales
+the pseudo-path by 1, 1/2, 1/4 or 1/8. SYMBOLS counts the symbols read after
+the preamble, the FCH included.
+
+Counters
+~~~~~~~~
+
+===== ============ ==========================================================
+c     Name         Counts
+===== ============ ==========================================================
+0     ACCEPTED     samples written to the input FIFO
+1     OVERFLOW     samples dropped on a full FIFO
+2     DISABLED     samples dropped because the stream was disabled
+3     FRAMES       frames found
+4     FALSE        false detections (plateau too long, metric below THR128)
+5     SYMBOLS      SYMBOL records produced
+6     DROPPED      SYMBOL records dropped by the output buffer
+7     EVICTED      windows overwritten before they were read
+8     LATE         decisions released late
+9     STALLED      FRAMEs held back by the sink
+10    STALE        items of an old epoch discarded
+11    SLIPS        symbol slips
+12    FLUSHED      queued samples discarded on disable
+===== ============ ==========================================================
+
+Restarts, epochs and resets
+---------------------------
+
+Each stream has a 4-bit epoch that steps when the stream is restarted or
+disabled. Jobs, windows, FFT and estimator tokens, posted requests and
+records carry the epoch they were made in, and an item found with an old
+epoch is discarded where it is found and counted in ``STALE``. No work of an
+old frame reaches a new one.
+
+A restart (a one in RESTART, or enabling a disabled stream) is applied in
+the stream's next slot, within one round of 32 cycles. It steps the epoch,
+enters SEARCH with the programmed configuration and clears the stream's
+correlator. The other streams run on untouched, and the stream's counters
+keep counting. A preamble whose first sample is the first sample the
+stream processes after the restart is found like any other. Disabling steps
+the epoch, enters IDLE and drops the stream's input.
+
+The global reset (``rst_n``) clears all control state: every register to
+its reset value, every stream to IDLE with epoch 0 and sample index 0,
+every counter to zero, every queue and the output to empty. RAM contents
+(history, preamble table, reference, channel store) are not cleared and
+are never used before they are written again. While ``rst_n`` is low, and
+for the two cycles after it rises, input beats are ignored, ``pready`` and
+``m_axis_tvalid`` are low, and ``irq`` is low. An APB access in the first
+cycle after that completes normally.
+
+Requests that meet
+------------------
+
+=============================================== ===========================================================
+Requests                                        Outcome
+=============================================== ===========================================================
+counter clear and increment in the same cycle   the counter becomes the increments of that cycle
+register write and the stream entering search   the copy takes the old value; the write applies at the next search
+restart and a queued job of the stream          the job is discarded when taken (``STALE``), no decision
+restart and a decision in flight                the decision is discarded (``STALE``), the stream stays in SEARCH
+restart and windows, tokens or records          each is discarded where found (``STALE``)
+restart and RESTART again in the same round     one restart
+slip and a window being read                    the slip applies to the next window not yet started
+table write or BUILD while not IDLE             ``pslverr``, no effect
+BUILD while a build runs                        not IDLE, so ``pslverr``
+two FRAMEs due in one cycle (stalled sink)      earlier release first, then the lower stream
+=============================================== ===========================================================
+
+Accuracy against the model
+--------------------------
+
+The reference model (``dv/model``) runs the same algorithm in floating
+point on the same input. The block must agree within these bounds.
+
+=============================== =====================================================================
+Output                          Bound
+=============================== =====================================================================
+frame start time                exactly the input time of sample ``F``
+frame start index ``F``         within 1 sample of the model, when the model's metric peak beats the
+                                runner-up by more than 2^-10 relative and its first-arrival decision
+                                is more than 2^-8 from its threshold; equal RMS error within 1 sample
+                                over a target run
+CFO                             within 16 LSB (0.002 subcarrier)
+FRAME ``frac``                  within 4 LSB
+SYMBOL ``phase``                within 64 LSB when both use the same window
+SYMBOL ``frac``                 within 4 LSB when both use the same window
+equalized subcarrier            within 64 LSB RMS over a record and 256 LSB peak, same window
+reliability                     within 1/8 of the model's value or 2 LSB
+=============================== =====================================================================
+
+Targets
+-------
+
+These are the project's targets. The README's results table gives what
+was measured, with the make target that measured it.
+
+* Frame start: in SUI-3 at 10 dB SNR, over 2,000 frames on each of 4
+  streams, RMS start error within one sample of the model, and at least
+  99% of starts with the FFT window inside the ISI-free part of the
+  prefix (``-(CP - tau_max) <= F - F0 - BACKOFF <= 0`` with ``F0`` the
+  true start and ``tau_max`` the last tap's delay).
+* Decision latency: ``DECISION_LATENCY`` for every FRAME under full
+  32-stream load, no variation.
+* Residual CFO at most 2% of the spacing at 10 dB SNR, mobile SUI-3 at
+  277.8 Hz Doppler included.
+* No dropped sample with all 32 streams at 11 Msps over 200 frames each.
