@@ -94,7 +94,9 @@ stream's input FIFO full       dropped                              ``OVERFLOW``
 otherwise                      written to the FIFO                  ``ACCEPTED`` (stream)
 ============================== ==================================== =====================
 
-Each stream's FIFO holds four samples. Stream ``s`` owns slot ``s`` of a
+Each stream's FIFO holds four samples. Fullness is judged on the FIFO as it
+stood at the start of the cycle, so a beat that arrives in the cycle in
+which a full FIFO is popped is dropped. Stream ``s`` owns slot ``s`` of a
 32-cycle round (cycle counter modulo 32), and its slot pops one sample if
 there is one, so a stream can take one sample every 32 cycles (13.28 Msps).
 At 11 Msps the FIFO only absorbs bursts from the channelizer. A sample
@@ -154,7 +156,7 @@ State       Leaves when                                           To
 IDLE (0)    the stream is enabled                                 SEARCH
 SEARCH (1)  a gated sample has ``M64 >= THR64`` (and R64 > 0)     PLATEAU
 PLATEAU (2) a sample has ``M64 < THR64``                          WAIT_B
-PLATEAU (2) the plateau has lasted 256 + 2 CP samples             SEARCH (false detection)
+PLATEAU (2) it reaches 256 + 2 CP samples, its first included     SEARCH (false detection)
 WAIT_B (3)  sample ``d^ + S + 16`` has been processed             JOB (job posted)
 JOB (4)     the decision arrives, found                           TRACK
 JOB (4)     the decision arrives, not found                       SEARCH (false detection)
@@ -471,7 +473,7 @@ Offset Name       Access Fields (reset value)
 ====== ========== ====== ===================================================================
 0x00   CONFIG     RW     [1:0] CP_SEL (0), [2] PSEUDO_ENABLE (1), [5:4] ALPHA_SHIFT (1),
                          [14:8] LAMBDA (33), [21:16] SEARCH_HALF S (32), [30:24] XCORR_EARLY E (32)
-0x04   THRESHOLD  RW     [15:0] THR64 (0x6000), [31:16] THR128 (0x8000), both Q0.16
+0x04   THRESHOLD  RW     [15:0] THR64 (0x6000), [31:16] THR128 (0x4000), both Q0.16
 0x08   PLACEMENT  RW     [2:0] ARRIVAL_SHIFT (2), [13:8] BACKOFF (4), [23:16] SYMBOLS (4)
 0x0C   STATE      RO     [2:0] state, [11:8] epoch
 0x40+4c COUNTER c RC     32-bit wrapping counters, below; any write clears

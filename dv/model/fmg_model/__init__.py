@@ -1,0 +1,1 @@
+"""Floating-point reference model of Flamingo-OFDMRX."""

@@ -1,0 +1,505 @@
+"""Transaction-level model of one stream: detection, fine timing, demodulation."""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .params import CLOCK_HZ, FFT_SIZE, PILOTS, USED, bin_of
+
+FRAC_BITS = 13
+ONE = 1 << FRAC_BITS
+THR_ONE = 1 << 16
+DECISION_LATENCY = 17000
+POST_MARGIN = 16
+SEARCH_HALF_MAX = 32
+XCORR_EARLY_MAX = 48
+XCORR_LATE = 15
+SIGN_LENGTH = 128
+REL_MAX = 65535
+PILOT_PAIRS = (13, 38, 63, 88)
+PILOT_PAIR_SPAN = 101
+CP_BY_SEL = (64, 32, 16, 8)
+
+
+@dataclass
+class StreamConfig:
+    """Working copy of a stream's CONFIG, THRESHOLD and PLACEMENT registers."""
+
+    cp_sel: int = 0
+    pseudo_enable: int = 1
+    alpha_shift: int = 1
+    lam: int = 33
+    search_half: int = 32
+    xcorr_early: int = 32
+    thr64: int = 0x6000
+    thr128: int = 0x4000
+    arrival_shift: int = 2
+    backoff: int = 4
+    symbols: int = 4
+
+    @property
+    def cp(self):
+        return CP_BY_SEL[self.cp_sel]
+
+    @property
+    def half(self):
+        return min(self.search_half, SEARCH_HALF_MAX)
+
+    @property
+    def early(self):
+        return min(self.xcorr_early, XCORR_EARLY_MAX)
+
+    def registers(self):
+        config = (
+            self.cp_sel
+            | (self.pseudo_enable << 2)
+            | (self.alpha_shift << 4)
+            | (self.lam << 8)
+            | (self.search_half << 16)
+            | (self.xcorr_early << 24)
+        )
+        threshold = self.thr64 | (self.thr128 << 16)
+        placement = self.arrival_shift | (self.backoff << 8) | (self.symbols << 16)
+        return {"CONFIG": config, "THRESHOLD": threshold, "PLACEMENT": placement}
+
+
+def round_half_up(value):
+    return int(np.floor(value + 0.5))
+
+
+def keep_bits(codes, sample_w):
+    """Cut s2.13 codes to sample_w bits: add half an LSB, drop, saturate."""
+    drop = 16 - sample_w
+    if drop == 0:
+        return np.asarray(codes, dtype=np.int64)
+    codes = np.asarray(codes, dtype=np.int64)
+    kept = ((codes + (1 << (drop - 1))) >> drop) << drop
+    top = ((1 << (sample_w - 1)) - 1) << drop
+    return np.minimum(kept, top)
+
+
+class Reference:
+    """Preamble table (section-B bins, s2.13) and its time-domain copy."""
+
+    def __init__(self, table_codes):
+        codes = np.asarray(table_codes, dtype=np.int64)
+        self.codes = codes
+        self.table = (codes[:, 0] + 1j * codes[:, 1]) / ONE
+        self.time = np.fft.ifft(self.table) * (FFT_SIZE / 16)
+        ref = self.time[:SIGN_LENGTH]
+        self.signs = np.where(ref.real >= 0, 1.0, -1.0) - 1j * np.where(ref.imag >= 0, 1.0, -1.0)
+
+    def with_prefix(self, cp):
+        return np.concatenate([self.time[FFT_SIZE - cp :], self.time])
+
+
+def table_codes_from(freq):
+    """s2.13 codes of a frequency-domain table, rounded half up."""
+    re = np.floor(freq.real * ONE + 0.5).astype(np.int64)
+    im = np.floor(freq.imag * ONE + 0.5).astype(np.int64)
+    return np.stack([re, im], axis=1)
+
+
+class IntSums:
+    """Exact P and R of one lag over a slice, samples before `start` at zero."""
+
+    def __init__(self, re, im, lag, window):
+        count = len(re)
+
+        def delayed(values):
+            out = np.zeros(count, dtype=np.int64)
+            out[lag:] = values[: count - lag]
+            return out
+
+        old_re, old_im = delayed(re), delayed(im)
+        p_re = re * old_re + im * old_im
+        p_im = im * old_re - re * old_im
+        power = re * re + im * im
+
+        def running(values):
+            total = np.concatenate([[0], np.cumsum(values)])
+            ends = np.arange(1, count + 1)
+            return total[ends] - total[np.maximum(ends - window, 0)]
+
+        self.p = running(p_re).astype(float) + 1j * running(p_im).astype(float)
+        self.r_int = running(power)
+        self.r = self.r_int.astype(float)
+
+    def metric(self):
+        safe = np.where(self.r > 0, self.r, 1.0)
+        return np.where(self.r > 0, np.abs(self.p) ** 2 / safe**2, 0.0)
+
+
+def cfo_estimate(p64a, p128a, p128b):
+    e64 = float(np.angle(p64a)) * 2 / np.pi
+    e128 = float(np.angle(p128a + p128b)) / np.pi
+    best = None
+    for k in (0, -1, 1):
+        candidate = e128 + 2 * k
+        if best is None or abs(candidate - e64) < abs(best - e64):
+            best = candidate
+    return best
+
+
+def cfo_field(offset):
+    return int(np.clip(round_half_up(offset * ONE), -32768, 32767))
+
+
+def derotate(values, first_index, field_value):
+    """exp(-j 2 pi e i / 256) with e = field / 2^13, phase exact modulo 2^21."""
+    index = (first_index + np.arange(len(values), dtype=np.int64)) & 0xFFFFFFFF
+    phase = ((field_value * index) & ((1 << 21) - 1)) / float(1 << 21)
+    return values * np.exp(-2j * np.pi * phase)
+
+
+def pseudo_exponent(r128_int):
+    if r128_int <= 0:
+        return -12
+    leading = int(r128_int).bit_length() - 1
+    return int(np.clip((leading - 33) // 2, -12, 2))
+
+
+def parabola(c_minus, c_zero, c_plus):
+    curvature = c_minus - 2 * c_zero + c_plus
+    if curvature >= 0:
+        return 0.0
+    return float(np.clip((c_minus - c_plus) / (2 * curvature), -0.5, 0.5))
+
+
+@dataclass
+class Decision:
+    found: bool
+    post_index: int
+    first_peak: int
+    predicted_end: int
+    cfo: float
+    cfo_field: int
+    peak: int = 0
+    peak_metric: float = 0.0
+    peak_margin: float = 0.0
+    arrival_lag: int = 0
+    arrival_margin: float = 0.0
+    section_b_body: int = 0
+    start_index: int = 0
+    frac: float = 0.0
+    frac_field: int = 0
+    low: int = 0
+    metric_field: int = 0
+    exponent: int = 0
+
+
+@dataclass
+class SymbolResult:
+    symbol: int
+    window: int
+    phase: float
+    delta: float
+    values: np.ndarray
+    rel: np.ndarray
+
+
+@dataclass
+class FrameResult:
+    decision: Decision
+    frame_count: int
+    windows: list = field(default_factory=list)
+    symbols: list = field(default_factory=list)
+    section_b_window: int = 0
+    reentry: int = 0
+    settled: bool = True
+
+
+@dataclass
+class StreamResult:
+    frames: list = field(default_factory=list)
+    false_detections: list = field(default_factory=list)
+
+
+class StreamModel:
+    """One stream of the block, from correlator start to its records."""
+
+    def __init__(self, codes, cfg, reference, rate, sample_w=16, slip_lag=None, job_samples=8, reentry_margin=16, next_cfg=None):
+        reduced = keep_bits(codes, sample_w)
+        self.re = reduced[:, 0]
+        self.im = reduced[:, 1]
+        self.samples = (self.re + 1j * self.im) / ONE
+        self.count = len(self.re)
+        self.cfg = cfg
+        self.next_cfg = next_cfg
+        self.reference = reference
+        self.rate = rate
+        self.job_samples = job_samples
+        self.reentry_margin = reentry_margin
+        if slip_lag is None:
+            slip_lag = 2 if rate > 10e6 else 1
+        self.slip_lag = slip_lag
+
+    # correlator over [start, stop)
+    def sums(self, start, stop, lag, window):
+        return IntSums(self.re[start:stop], self.im[start:stop], lag, window)
+
+    def find_plateau(self, start):
+        """Next plateau after the correlator start: (first sample, end, too long) or None."""
+        cp = self.cfg.cp
+        gate = start + 255 + cp
+        longest = 256 + 2 * cp
+        stop = min(self.count, start + 4096)
+        while True:
+            short = self.sums(start, stop, 64, 192 + cp)
+            metric = short.metric()
+            above = (metric * THR_ONE >= self.cfg.thr64) & (short.r > 0)
+            first = max(gate - start, 0)
+            hits = np.nonzero(above[first:])[0]
+            if len(hits):
+                n0 = first + int(hits[0])
+                below = np.nonzero(~above[n0 + 1 :])[0]
+                if len(below):
+                    end = n0 + 1 + int(below[0])
+                    if end - n0 >= longest:
+                        return start + n0, start + n0 + longest - 1, True
+                    return start + n0, start + end, False
+                if n0 + longest <= len(above):
+                    return start + n0, start + n0 + longest - 1, True
+            if stop >= self.count:
+                return None
+            stop = min(self.count, stop + 4096)
+
+    def run(self, start=0):
+        result = StreamResult()
+        frame_count = 0
+        while start < self.count:
+            plateau = self.find_plateau(start)
+            if plateau is None:
+                break
+            n0, end, too_long = plateau
+            if too_long:
+                result.false_detections.append(("plateau", end))
+                start = end + 1
+                continue
+
+            decision = self.decide(start, n0, end)
+            if decision is None:
+                break
+            if not decision.found:
+                result.false_detections.append(("metric", decision.post_index))
+                start = decision.post_index + self.job_samples + 1
+                continue
+
+            frame = self.demodulate(decision, frame_count)
+            if frame is None:
+                break
+            result.frames.append(frame)
+            frame_count += 1
+            start = frame.reentry
+
+            # a register write made while the first frame tracks is copied at the next search
+            if self.next_cfg is not None:
+                self.cfg = self.next_cfg
+                self.next_cfg = None
+        self.check_settled(result)
+        return result
+
+    def check_settled(self, result):
+        """Mark frames whose detection could depend on where search restarted.
+
+        The block re-enters search when the last window has been read, which
+        the model knows only to within a few dozen samples. A frame is
+        settled when every sum that found it starts after that point.
+        """
+        cp = self.cfg.cp
+        for previous, frame in zip(result.frames, result.frames[1:]):
+            plateau_start = frame.decision.first_peak - (256 + 2 * cp)
+            earliest = plateau_start - (256 + cp)
+            frame.settled = earliest > previous.reentry
+
+    def decide(self, start, n0, end):
+        cfg = self.cfg
+        cp = cfg.cp
+        half = cfg.half
+        early = cfg.early
+
+        # first peak over the plateau
+        long_sums = self.sums(start, min(self.count, end + 1), 128, 128 + cp)
+        short_sums = self.sums(start, min(self.count, end + 1), 64, 192 + cp)
+        m128 = long_sums.metric()
+        first_peak = n0 + int(np.argmax(m128[n0 - start : end - start]))
+        predicted_end = first_peak + 256 + cp
+        post_index = predicted_end + half + POST_MARGIN
+        if post_index >= self.count:
+            return None
+
+        # offset from the first peak and the predicted section-B end
+        later = self.sums(start, predicted_end + 1, 128, 128 + cp)
+        p64a = short_sums.p[first_peak - start]
+        p128a = long_sums.p[first_peak - start]
+        p128b = later.p[predicted_end - start]
+        offset = cfo_estimate(p64a, p128a, p128b)
+        field_value = cfo_field(offset)
+        decision = Decision(
+            found=False,
+            post_index=post_index,
+            first_peak=first_peak,
+            predicted_end=predicted_end,
+            cfo=field_value / ONE,
+            cfo_field=field_value,
+        )
+
+        # derotated job buffer, zero before the correlator start
+        low = predicted_end - half - early - 511 - 2 * cp
+        high = predicted_end + half + POST_MARGIN
+        raw = np.zeros(high - low + 1, dtype=complex)
+        first = max(low, start)
+        raw[first - low :] = self.samples[first : high + 1]
+        clean = derotate(raw, low, field_value)
+
+        # combined metric with the pseudo-path in the section-B sums only
+        exponent = pseudo_exponent(long_sums.r_int[first_peak - start])
+        gain = 0.0
+        if cfg.pseudo_enable:
+            gain = 2.0 ** (exponent - cfg.alpha_shift)
+        decision.exponent = exponent
+        mixed = clean.copy()
+        origin = predicted_end - 255 - cp - cfg.lam
+        pseudo = gain * self.reference.with_prefix(cp)
+        for offset_in, value in enumerate(pseudo):
+            position = origin + offset_in - low
+            if 0 <= position < len(mixed):
+                mixed[position] += value
+
+        window = 128 + cp
+        sums_a = lag_sums_float(clean, 128, window)
+        sums_b = lag_sums_float(mixed, 128, window)
+        candidates = np.arange(predicted_end - half, predicted_end + half + 1)
+        pa = sums_a[0][candidates - 256 - cp - low]
+        ra = sums_a[1][candidates - 256 - cp - low]
+        pb = sums_b[0][candidates - low]
+        rb = sums_b[1][candidates - low]
+        denominator = (ra + rb) ** 2
+        combined = np.where(denominator > 0, np.abs(pa + pb) ** 2 / np.where(denominator > 0, denominator, 1), 0.0)
+        best = int(np.argmax(combined))
+        peak = int(candidates[best])
+        peak_metric = float(combined[best])
+        others = np.delete(combined, best)
+        decision.peak = peak
+        decision.peak_metric = peak_metric
+        decision.peak_margin = float((peak_metric - others.max()) / peak_metric) if peak_metric > 0 and len(others) else 1.0
+        if peak_metric * THR_ONE < cfg.thr128:
+            return decision
+
+        # first arrival from the sign cross-correlation
+        lags = np.arange(-early, XCORR_LATE + 1)
+        power = np.empty(len(lags))
+        for position, lag in enumerate(lags):
+            begin = peak - 255 + lag - low
+            segment = clean[begin : begin + SIGN_LENGTH]
+            power[position] = abs(np.sum(segment * self.reference.signs)) ** 2
+        threshold = power.max() * 2.0 ** (-cfg.arrival_shift)
+        chosen = int(np.nonzero(power >= threshold)[0][0])
+        arrival = int(lags[chosen])
+        if threshold > 0:
+            decision.arrival_margin = float(np.min(np.abs(power[: chosen + 1] - threshold)) / threshold)
+        if 0 < chosen < len(lags) - 1:
+            frac = parabola(power[chosen - 1], power[chosen], power[chosen + 1])
+        else:
+            frac = 0.0
+
+        body = peak - 255 + arrival
+        decision.found = True
+        decision.arrival_lag = arrival
+        decision.section_b_body = body
+        decision.start_index = body - 256 - 2 * cp
+        decision.frac = frac
+        decision.frac_field = int(np.clip(round_half_up(frac * 128), -128, 127))
+        decision.low = int(peak_metric * THR_ONE < 2 * cfg.thr128)
+        decision.metric_field = int(min(31, np.floor(32 * peak_metric)))
+        return decision
+
+    def window_values(self, start, field_value):
+        raw = self.samples[start : start + FFT_SIZE]
+        return np.fft.fft(derotate(raw, start, field_value)) / 16
+
+    def demodulate(self, decision, frame_count):
+        cfg = self.cfg
+        cp = cfg.cp
+        field_value = decision.cfo_field
+        body = decision.section_b_body
+        section_b_window = body - cfg.backoff
+        frame = FrameResult(decision=decision, frame_count=frame_count, section_b_window=section_b_window)
+
+        # channel estimate from section B
+        table = self.reference.table
+        received = self.window_values(section_b_window, field_value)
+        estimate = np.zeros(FFT_SIZE, dtype=complex)
+        for k in USED:
+            if k % 2 == 0:
+                reference = table[bin_of(k)]
+                magnitude = abs(reference) ** 2
+                estimate[bin_of(k)] = received[bin_of(k)] * np.conj(reference) / magnitude if magnitude else 0
+        for k in USED:
+            if k % 2 and abs(k) >= 3:
+                estimate[bin_of(k)] = (estimate[bin_of(k - 1)] + estimate[bin_of(k + 1)]) / 2
+        estimate[bin_of(1)] = estimate[bin_of(2)]
+        estimate[bin_of(-1)] = estimate[bin_of(-2)]
+        odd = np.array([k for k in USED if k % 2])
+        noise = float(np.sum(np.abs(received[bin_of(odd)]) ** 2) / 100)
+        if noise > 0:
+            rel = np.minimum(REL_MAX, np.floor(16 * np.abs(estimate) ** 2 / noise + 0.5))
+        else:
+            rel = np.full(FFT_SIZE, float(REL_MAX))
+
+        # symbols, with pilot tracking and slips
+        period = FFT_SIZE + cp
+        shift = 0
+        pending = []
+        previous_phase = 0.0
+        last_end = section_b_window + FFT_SIZE - 1
+        for symbol in range(cfg.symbols):
+            for when, step in list(pending):
+                if when == symbol:
+                    shift += step
+                    pending.remove((when, step))
+            start = body - cfg.backoff + (symbol + 1) * period + shift
+            if start + FFT_SIZE > self.count:
+                return None
+            values = self.window_values(start, field_value)
+            pilots = {}
+            for p in PILOTS:
+                z = values[bin_of(p)] / estimate[bin_of(p)]
+                sign = 1.0 if (z * np.exp(-1j * previous_phase)).real >= 0 else -1.0
+                pilots[p] = sign * z
+            phase = float(np.angle(sum(pilots.values())))
+            pair_sum = sum(pilots[p] * np.conj(pilots[-p]) for p in PILOT_PAIRS)
+            delta = float(np.angle(pair_sum)) * FFT_SIZE / (2 * np.pi * PILOT_PAIR_SPAN)
+            k = USED.astype(float)
+            correction = np.exp(-1j * (phase + 2 * np.pi * k * delta / FFT_SIZE))
+            equalized = values[bin_of(USED)] / estimate[bin_of(USED)] * correction
+            frame.symbols.append(
+                SymbolResult(symbol=symbol, window=start, phase=phase, delta=delta, values=equalized, rel=rel[bin_of(USED)])
+            )
+            frame.windows.append(start)
+            last_end = start + FFT_SIZE - 1
+            previous_phase = phase
+            if delta > 0.5:
+                pending.append((symbol + self.slip_lag, -1))
+            elif delta < -0.5:
+                pending.append((symbol + self.slip_lag, 1))
+
+        # search resumes once the last window is read and the FRAME has left
+        release = body + 255 + int(np.ceil(DECISION_LATENCY * self.rate / CLOCK_HZ))
+        frame.reentry = max(last_end, release) + self.reentry_margin
+        return frame
+
+
+def lag_sums_float(values, lag, window):
+    count = len(values)
+    older = np.zeros(count, dtype=complex)
+    older[lag:] = values[: count - lag]
+    products = values * np.conj(older)
+    power = np.abs(values) ** 2
+
+    def running(items):
+        total = np.concatenate([[0], np.cumsum(items)])
+        ends = np.arange(1, count + 1)
+        return total[ends] - total[np.maximum(ends - window, 0)]
+
+    return running(products), running(power)

@@ -1,0 +1,299 @@
+#!/usr/bin/env python3
+"""Writes the model-checked test cases of Flamingo-OFDMRX."""
+
+import argparse
+import os
+import sys
+from dataclasses import dataclass, field, replace
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from fmg_model import casefile  # noqa: E402
+from fmg_model.expected import stream_records  # noqa: E402
+from fmg_model.frames import preamble_table, section_b_freq  # noqa: E402
+from fmg_model.params import CLOCK_HZ, MOBILE_DOPPLER_HZ, RATE_7MHZ, RATE_10MHZ, TIME_MASK  # noqa: E402
+from fmg_model.receiver import DECISION_LATENCY, Reference, StreamConfig, StreamModel, table_codes_from  # noqa: E402
+from fmg_model.stream import StreamSpec, build_stream, ingress_accepts, interleave  # noqa: E402
+
+CP_SEL = {64: 0, 32: 1, 16: 2, 8: 3}
+
+# search restarts only after the FRAME has left and the last window is read,
+# and the next preamble must start well after that
+SETTLE_SAMPLES = 700
+
+
+@dataclass
+class CaseStream:
+    spec: StreamSpec
+    config: StreamConfig
+    next_config: StreamConfig = None
+
+
+@dataclass
+class Case:
+    name: str
+    about: str
+    streams: list = field(default_factory=list)
+    sample_w: int = 16
+    idle_gaps: tuple = ()
+    large: bool = False
+    committed: bool = False
+
+
+def stream(tid, cp=64, rate=RATE_7MHZ, frames=2, config=None, next_cp=None, **options):
+    """A stream spec and its register set, with a gap long enough to re-arm.
+
+    next_cp changes the prefix of every frame after the first, with the
+    CONFIG write that the testbench makes when the first FRAME arrives.
+    """
+    config = config or StreamConfig()
+    config.cp_sel = CP_SEL[cp]
+    longest = max(cp, next_cp or cp)
+    period = 256 + longest
+    latency = int(np.ceil(DECISION_LATENCY * rate / CLOCK_HZ))
+    gap = SETTLE_SAMPLES + max(0, latency - config.symbols * period)
+    options.setdefault("gap", gap)
+    options.setdefault("seed", 1000 + tid)
+    next_config = None
+    if next_cp is not None:
+        next_config = replace(config, cp_sel=CP_SEL[next_cp])
+        options["frame_cps"] = (cp,) + (next_cp,) * (frames - 1)
+    spec = StreamSpec(tid=tid, cp=cp, rate=rate, frames=frames, data_symbols=config.symbols - 1, **options)
+    return CaseStream(spec, config, next_config)
+
+
+def small_cases():
+    cases = [
+        Case("smoke", "one stream, 8 Msps, 1/4 prefix, 30 dB, small CFO", [stream(0, snr_db=30.0, cfo=0.1)], committed=True),
+        Case(
+            "prefixes",
+            "the four prefixes side by side at 8 Msps and 25 dB",
+            [stream(tid, cp=cp, snr_db=25.0, cfo=-0.2) for tid, cp in enumerate((64, 32, 16, 8))],
+            committed=True,
+        ),
+        Case(
+            "prefix_change",
+            "stream 1 moves from a 1/4 to a 1/16 prefix after its first frame while stream 0 runs on",
+            [stream(0, snr_db=25.0, frames=3), stream(1, snr_db=25.0, frames=3, next_cp=16)],
+        ),
+        Case(
+            "rates",
+            "8 and 11 Msps streams in SUI-1 at 20 dB",
+            [stream(0, rate=RATE_7MHZ, sui=1, snr_db=20.0), stream(1, cp=16, rate=RATE_10MHZ, sui=1, snr_db=20.0)],
+        ),
+        Case(
+            "sui3",
+            "four streams of SUI-3 at 10 dB, the target condition on a few frames",
+            [stream(tid, sui=3, snr_db=10.0, frames=3, cfo=0.05 * tid) for tid in range(4)],
+        ),
+        Case(
+            "mobile",
+            "SUI-3 at the mobile 277.8 Hz Doppler and 10 dB",
+            [
+                stream(0, sui=3, doppler_hz=MOBILE_DOPPLER_HZ, snr_db=10.0, cfo=0.7),
+                stream(1, rate=RATE_10MHZ, sui=3, doppler_hz=MOBILE_DOPPLER_HZ, snr_db=10.0, cfo=-0.4),
+            ],
+        ),
+        Case(
+            "cfo_wrap",
+            "offsets at the +-1 wrap of the lag-128 angle and near the +-2 range edge",
+            [stream(tid, snr_db=30.0, cfo=cfo) for tid, cfo in enumerate((1.0, -1.0, 0.985, -1.02, 1.9))],
+        ),
+        Case(
+            "time_wrap",
+            "sample times that wrap through zero inside the preamble, steps 1 and 1000",
+            [
+                stream(0, snr_db=30.0, time_start=TIME_MASK - 499),
+                stream(1, cp=32, snr_db=30.0, time_start=TIME_MASK - 400 * 1000, time_step=1000),
+            ],
+            committed=True,
+        ),
+        Case(
+            "echo",
+            "SUI-6 delays with the 14 us echo 3 dB above the first path, 1/8 prefix",
+            [
+                stream(0, cp=32, snr_db=25.0, static_taps=((0.0, 14.0, 20.0), (0.0, 3.0, -8.0))),
+                stream(1, cp=32, rate=RATE_10MHZ, snr_db=25.0, static_taps=((0.0, 14.0, 20.0), (0.0, 3.0, -8.0))),
+            ],
+            committed=True,
+        ),
+        Case(
+            "first_sample",
+            "a preamble that starts on the first sample the stream processes",
+            [stream(0, snr_db=30.0, lead=0), stream(1, cp=8, rate=RATE_10MHZ, snr_db=30.0, lead=0)],
+            committed=True,
+        ),
+        Case(
+            "levels",
+            "SUI-3 at 15 dB with stream levels spread over 24 dB",
+            [stream(tid, sui=3, snr_db=15.0, gain=2.0 ** (-tid)) for tid in range(5)],
+        ),
+        Case(
+            "slip",
+            "a 250 ppm digitizer clock error over twenty symbols, so the pilots call slips",
+            [stream(0, snr_db=30.0, sfo_ppm=250.0, config=StreamConfig(symbols=20))],
+        ),
+        Case(
+            "narrow",
+            "SAMPLE_W = 12 build on two streams",
+            [stream(0, snr_db=25.0), stream(1, cp=16, rate=RATE_10MHZ, snr_db=25.0)],
+            sample_w=12,
+        ),
+        Case(
+            "noise_only",
+            "noise alone on two streams, which must give no record and no false detection",
+            [stream(0, frames=0, lead=12000, snr_db=0.0), stream(1, rate=RATE_10MHZ, frames=0, lead=12000, snr_db=0.0)],
+        ),
+        Case(
+            "burst",
+            "an idle gap in the lead noise whose held beats overflow the input FIFOs",
+            [stream(tid, rate=RATE_10MHZ, snr_db=25.0, frames=1) for tid in range(4)],
+            idle_gaps=((3000, 3400),),
+        ),
+    ]
+    return cases
+
+
+def large_cases(part=0):
+    """Cases generated at test time into build/, never committed."""
+    seed = 50000 + 1000 * part
+    return [
+        Case(
+            "load32",
+            "32 streams at 11 Msps, 1/32 prefix, 20 dB, the full ingress and FFT load",
+            [stream(tid, cp=8, rate=RATE_10MHZ, snr_db=20.0, seed=seed + tid) for tid in range(32)],
+            large=True,
+        ),
+        Case(
+            "aligned32",
+            "32 streams at 11 Msps and 1/4 prefix with frames aligned to the same sample",
+            [
+                stream(tid, cp=64, rate=RATE_10MHZ, snr_db=25.0, gap_jitter=0, cycle_offset=0, seed=seed + tid)
+                for tid in range(32)
+            ],
+            large=True,
+        ),
+        Case(
+            "target_sui3",
+            "SUI-3 at 10 dB on 4 streams, 50 frames each (one part of the target run)",
+            [stream(tid, sui=3, snr_db=10.0, frames=50, seed=seed + tid, cfo=0.1) for tid in range(4)],
+            large=True,
+        ),
+        Case(
+            "target_mobile",
+            "mobile SUI-3 at 10 dB on 4 streams, 50 frames each (residual CFO target)",
+            [
+                stream(tid, sui=3, doppler_hz=MOBILE_DOPPLER_HZ, snr_db=10.0, frames=50, seed=seed + tid, cfo=0.3)
+                for tid in range(4)
+            ],
+            large=True,
+        ),
+    ]
+
+
+def all_cases(part=0):
+    return {case.name: case for case in small_cases() + large_cases(part)}
+
+
+def settings(case, datas, beats, drops, results):
+    rows = [
+        ("num_streams", -1, len(case.streams)),
+        ("sample_w", -1, case.sample_w),
+        ("num_beats", -1, len(beats.cycle)),
+        ("last_cycle", -1, int(beats.cycle[-1]) if len(beats.cycle) else 0),
+        ("slot_phase", -1, 0),
+    ]
+    for item, data in zip(case.streams, datas):
+        spec = item.spec
+        registers = item.config.registers()
+        rows += [
+            ("enable", spec.tid, 1),
+            ("cp", spec.tid, spec.cp),
+            ("rate_hz", spec.tid, int(spec.rate)),
+            ("time_start", spec.tid, spec.time_start),
+            ("time_step", spec.tid, spec.time_step),
+            ("samples", spec.tid, len(data.codes)),
+            ("overflow", spec.tid, drops[spec.tid]),
+            ("frames", spec.tid, len(results[spec.tid].frames)),
+            ("false", spec.tid, len(results[spec.tid].false_detections)),
+            ("config", spec.tid, registers["CONFIG"]),
+            ("threshold", spec.tid, registers["THRESHOLD"]),
+            ("placement", spec.tid, registers["PLACEMENT"]),
+        ]
+        if item.next_config is not None:
+            rows.append(("config_next", spec.tid, item.next_config.registers()["CONFIG"]))
+    return rows
+
+
+def generate(case, out_dir):
+    table = preamble_table()
+    table_codes = table_codes_from(section_b_freq(table))
+    reference = Reference(table_codes)
+
+    datas = [build_stream(item.spec, table) for item in case.streams]
+    beats = interleave(datas, case.idle_gaps)
+    accepted = ingress_accepts(beats)
+
+    records = []
+    truth = []
+    drops = {}
+    results = {}
+    for item, data in zip(case.streams, datas):
+        spec = item.spec
+        mask = (beats.tid == spec.tid) & accepted
+        kept = beats.index[mask]
+        drops[spec.tid] = int(np.sum(beats.tid == spec.tid)) - len(kept)
+        times = [data.time_of(index) for index in kept.tolist()]
+        model = StreamModel(data.codes[kept], item.config, reference, spec.rate, case.sample_w, next_cfg=item.next_config)
+        result = model.run()
+        results[spec.tid] = result
+        records += stream_records(spec.tid, result, times, beats.cycle[mask])
+        truth += data.truth
+
+    os.makedirs(out_dir, exist_ok=True)
+    paths = casefile.case_paths(out_dir, case.name)
+    casefile.write_beats(paths["beats"], beats)
+    casefile.write_cfg(paths["cfg"], settings(case, datas, beats, drops, results))
+    casefile.write_truth(paths["truth"], truth)
+    casefile.write_records(paths["exp"], records)
+    casefile.write_table(paths["table"], table_codes)
+    return paths
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--case", action="append", help="case name (repeatable); default every small case")
+    parser.add_argument("--out", default="build/cases", help="output folder")
+    parser.add_argument("--large", action="store_true", help="also every large case")
+    parser.add_argument("--committed", action="store_true", help="only the cases kept in the repository")
+    parser.add_argument("--part", type=int, default=0, help="seed part of the large cases")
+    parser.add_argument("--list", action="store_true", help="print the cases and exit")
+    args = parser.parse_args(argv)
+
+    cases = all_cases(args.part)
+    if args.list:
+        for case in cases.values():
+            kind = "large" if case.large else "committed" if case.committed else "small"
+            print(f"{case.name:14s} {kind:9s} {case.about}")
+        return 0
+
+    if args.committed:
+        chosen = [case for case in cases.values() if case.committed]
+    elif args.case:
+        unknown = [name for name in args.case if name not in cases]
+        if unknown:
+            parser.error(f"unknown case {', '.join(unknown)}")
+        chosen = [cases[name] for name in args.case]
+    else:
+        chosen = [case for case in cases.values() if args.large or not case.large]
+
+    for case in chosen:
+        paths = generate(case, args.out)
+        print(f"{case.name}: {paths['beats']}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,92 @@
+import os
+
+import numpy as np
+import pytest
+
+import gen_cases
+from fmg_model import casefile
+from fmg_model.receiver import DECISION_LATENCY
+
+CASES_DIR = os.path.join(os.path.dirname(__file__), "..", "..", "tests", "cases")
+
+
+@pytest.fixture(scope="module")
+def smoke(tmp_path_factory):
+    out = tmp_path_factory.mktemp("cases")
+    gen_cases.generate(gen_cases.all_cases()["smoke"], str(out))
+    return casefile.case_paths(str(out), "smoke")
+
+
+def test_files_agree(smoke):
+    beats = casefile.read_beats(smoke["beats"])
+    settings = casefile.read_cfg(smoke["cfg"])
+    records = casefile.read_records(smoke["exp"])
+    assert settings[("num_beats", -1)] == len(beats)
+    assert settings[("last_cycle", -1)] == beats[-1][0]
+    assert settings[("samples", 0)] == len(beats)
+    cycles = [beat[0] for beat in beats]
+    assert cycles == sorted(set(cycles))
+
+    # every FRAME points at a real sample and is due DECISION_LATENCY after section B
+    time_of = {beat[3]: position for position, beat in enumerate(beats)}
+    frames = [record for record in records if record["kind"] == "FRAME"]
+    assert len(frames) == 2
+    for frame in frames:
+        position = time_of[frame["start_time"]]
+        assert position == frame["start_index"]
+        last_b = frame["start_index"] + 2 * (256 + 64) - 1
+        assert frame["release"] == beats[last_b][0] + DECISION_LATENCY
+
+    symbols = [record for record in records if record["kind"] == "SYMBOL"]
+    carriers = [record for record in records if record["kind"] == "SC"]
+    assert len(symbols) == 8
+    assert len(carriers) == 200 * len(symbols)
+    assert [record["k"] for record in carriers[:200]] == list(range(-100, 0)) + list(range(1, 101))
+
+
+def test_table_file(smoke):
+    words = [int(line, 16) for line in open(smoke["table"])]
+    assert len(words) == 256
+    # section B: odd bins and the guard band stay empty
+    assert all(words[b] == 0 for b in range(1, 256, 2))
+    assert words[0] == 0 and words[128] == 0
+    assert all(words[b] != 0 for b in range(2, 101, 2))
+
+
+@pytest.mark.parametrize("name", [name for name, case in gen_cases.all_cases().items() if case.committed])
+def test_committed_cases_are_current(tmp_path, name):
+    gen_cases.generate(gen_cases.all_cases()[name], str(tmp_path))
+    fresh = casefile.case_paths(str(tmp_path), name)
+    kept = casefile.case_paths(CASES_DIR, name)
+    for ext in ("cfg", "truth", "table"):
+        assert open(fresh[ext]).read() == open(kept[ext]).read(), ext
+
+    def frame_lines(path):
+        return [
+            (record["tid"], record["start_index"], record["start_time"], record["release"])
+            for record in casefile.read_records(path)
+            if record["kind"] == "FRAME"
+        ]
+
+    assert frame_lines(fresh["exp"]) == frame_lines(kept["exp"])
+    assert len(casefile.read_beats(fresh["beats"])) == len(casefile.read_beats(kept["beats"]))
+
+
+def test_burst_case_drops_in_the_lead(tmp_path):
+    case = gen_cases.all_cases()["burst"]
+    paths = gen_cases.generate(case, str(tmp_path))
+    settings = casefile.read_cfg(paths["cfg"])
+    drops = [settings[("overflow", tid)] for tid in range(4)]
+    assert all(count > 0 for count in drops)
+    frames = [record for record in casefile.read_records(paths["exp"]) if record["kind"] == "FRAME"]
+    assert len(frames) == 4
+    truth = {int(line.split()[0]): int(line.split()[3], 16) for line in open(paths["truth"])}
+    for frame, count in zip(frames, drops):
+        assert frame["start_time"] == truth[frame["tid"]]
+        assert frame["start_index"] == 400 - count
+
+
+def test_stream_levels_are_spread():
+    case = gen_cases.all_cases()["levels"]
+    gains = [item.spec.gain for item in case.streams]
+    assert 20 * np.log10(max(gains) / min(gains)) >= 24.0

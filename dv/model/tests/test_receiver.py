@@ -1,0 +1,136 @@
+import numpy as np
+import pytest
+
+from fmg_model import frames, receiver as rx, stream as st
+from fmg_model.params import FFT_SIZE, RATE_7MHZ, RATE_10MHZ, USED, bin_of
+
+
+@pytest.fixture(scope="module")
+def table():
+    return frames.preamble_table()
+
+
+@pytest.fixture(scope="module")
+def reference(table):
+    return rx.Reference(rx.table_codes_from(frames.section_b_freq(table)))
+
+
+def clean_stream(table, cp, rate=RATE_7MHZ, cfo=0.0, frames_count=2, **options):
+    spec = st.StreamSpec(tid=0, cp=cp, rate=rate, frames=frames_count, data_symbols=3, cfo=cfo, gap=900, seed=21, **options)
+    return spec, st.build_stream(spec, table)
+
+
+def test_keep_bits_examples():
+    # the specification's examples at SAMPLE_W = 12
+    assert rx.keep_bits(np.array([0x0009, 0x7FF9, -9]), 12).tolist() == [0x0010, 0x7FF0, -16]
+    assert rx.keep_bits(np.array([0x0007, -8, 0x7FFF]), 12).tolist() == [0, 0, 0x7FF0]
+    assert rx.keep_bits(np.array([123, -32768]), 16).tolist() == [123, -32768]
+
+
+@pytest.mark.parametrize("cp", [64, 32, 16, 8])
+def test_full_match_at_section_ends(table, cp):
+    spec, data = clean_stream(table, cp, frames_count=1)
+    start = data.truth[0].start_index
+    codes = data.codes
+    end_a = start + FFT_SIZE + cp - 1
+    end_b = end_a + FFT_SIZE + cp
+    short = rx.IntSums(codes[:, 0], codes[:, 1], 64, 192 + cp)
+    long = rx.IntSums(codes[:, 0], codes[:, 1], 128, 128 + cp)
+
+    # a noise-free periodic section gives |P| = R, up to sample rounding
+    assert short.metric()[end_a] == pytest.approx(1.0, abs=2e-3)
+    assert long.metric()[end_a] == pytest.approx(1.0, abs=2e-3)
+    assert long.metric()[end_b] == pytest.approx(1.0, abs=2e-3)
+
+    # and the metric peaks exactly there
+    m64 = short.metric()
+    m128 = long.metric()
+    assert start + int(np.argmax(m64[start : end_b + 1])) == end_a
+    assert start + int(np.argmax(m128[start : end_a + 100])) == end_a
+
+    # R sums the newer samples, so once the FCH (3 dB below the preamble)
+    # enters the window M can pass 1 for a few samples after section B
+    after_a = m128[end_a + 100 : end_b + 100]
+    assert end_a + 100 + int(np.nonzero(after_a >= 1.0 - 2e-3)[0][0]) == end_b
+    assert 0 <= end_a + 100 + int(np.argmax(after_a)) - end_b <= 8
+
+    # nothing in the lead passes the default thresholds
+    assert np.all(short.metric()[: start + 100] < 0x6000 / 65536)
+
+
+@pytest.mark.parametrize("cfo", [0.0, 0.37, -0.8, 0.999, -1.0, 1.02, 1.6, -1.9])
+def test_cfo_estimate_exact_on_clean_sums(table, cfo):
+    spec, data = clean_stream(table, 32, cfo=cfo, frames_count=1, level=0.25)
+    samples = data.samples
+    start = data.truth[0].start_index
+    end_a = start + FFT_SIZE + 32 - 1
+    end_b = end_a + FFT_SIZE + 32
+    p64, _ = rx.lag_sums_float(samples, 64, 192 + 32)
+    p128, _ = rx.lag_sums_float(samples, 128, 128 + 32)
+    estimate = rx.cfo_estimate(p64[end_a], p128[end_a], p128[end_b])
+    assert estimate == pytest.approx(cfo, abs=1e-9)
+
+
+@pytest.mark.parametrize("cp,rate", [(64, RATE_7MHZ), (32, RATE_7MHZ), (16, RATE_10MHZ), (8, RATE_10MHZ)])
+def test_clean_frames_decode(table, reference, cp, rate):
+    spec, data = clean_stream(table, cp, rate=rate, cfo=0.25)
+    config = rx.StreamConfig(cp_sel=rx.CP_BY_SEL.index(cp))
+    result = rx.StreamModel(data.codes, config, reference, rate).run()
+    assert not result.false_detections
+    assert len(result.frames) == 2
+    for frame, truth in zip(result.frames, data.truth):
+        decision = frame.decision
+        assert decision.start_index == truth.start_index
+        assert abs(decision.cfo - 0.25) < 0.01
+        assert decision.metric_field >= 28
+        assert frame.section_b_window == truth.start_index + 2 * (FFT_SIZE + cp) - FFT_SIZE - config.backoff
+        for symbol in frame.symbols:
+            sent = truth.frame_data.symbol_freq[symbol.symbol][bin_of(USED)]
+            error = np.abs(symbol.values - sent)
+            assert np.sqrt(np.mean(error**2)) < 0.02
+            # H(+-1) copies H(+-2), which misses the backoff's phase slope by one subcarrier
+            assert np.max(error) < 0.12
+            assert abs(symbol.delta) < 0.02
+
+
+def test_pseudo_exponent():
+    assert rx.pseudo_exponent(0) == -12
+    assert rx.pseudo_exponent(1 << 33) == 0
+    assert rx.pseudo_exponent((1 << 35) - 1) == 0
+    assert rx.pseudo_exponent(1 << 35) == 1
+    assert rx.pseudo_exponent(1 << 32) == -1
+    assert rx.pseudo_exponent(1 << 60) == 2
+    assert rx.pseudo_exponent(1) == -12
+
+
+def test_parabola_vertex():
+    # samples of -(x - 0.25)^2 at -1, 0, 1
+    values = [-(x - 0.25) ** 2 for x in (-1, 0, 1)]
+    assert rx.parabola(*values) == pytest.approx(0.25)
+    assert rx.parabola(1.0, 0.0, 1.0) == 0.0
+    assert rx.parabola(-10.0, 0.0, 1.0) == 0.5
+
+
+def test_derotation_phase_wraps_with_the_index():
+    values = np.ones(4, dtype=complex)
+    field = 1234
+    near_wrap = rx.derotate(values, (1 << 32) - 2, field)
+    exact = np.exp(-2j * np.pi * field * (np.arange(4) + (1 << 32) - 2) / (1 << 21))
+    assert np.allclose(near_wrap, exact)
+
+
+def test_slips_follow_a_clock_error(table, reference):
+    spec = st.StreamSpec(tid=0, frames=1, data_symbols=19, snr_db=35.0, sfo_ppm=250.0, gap=900, seed=3)
+    data = st.build_stream(spec, table)
+    result = rx.StreamModel(data.codes, rx.StreamConfig(symbols=20), reference, RATE_7MHZ).run()
+    frame = result.frames[0]
+    steps = np.diff(frame.windows)
+    assert set(steps.tolist()) == {320, 319}
+    assert np.all(np.abs([symbol.delta for symbol in frame.symbols]) < 0.75)
+
+
+def test_register_words_match_reset_values():
+    words = rx.StreamConfig().registers()
+    assert words == {"CONFIG": 0x20202114, "THRESHOLD": 0x40006000, "PLACEMENT": 0x00040402}
+    assert rx.StreamConfig(search_half=40, xcorr_early=60).half == 32
+    assert rx.StreamConfig(search_half=40, xcorr_early=60).early == 48
