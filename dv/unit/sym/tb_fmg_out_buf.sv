@@ -1,0 +1,472 @@
+// Output buffer unit testbench
+
+module tb_fmg_out_buf;
+  import fmg_pkg::*;
+
+  localparam string TEST_NAME = "out_buf_unit";
+  localparam int unsigned NUM_STREAMS = 32;
+  localparam int unsigned RECORD_BEATS = NUM_USED / 2 + 1;
+  localparam int unsigned WATCHDOG_CYCLES = 40_000;
+  localparam logic [CYCLE_W-1:0] FIRST_CYCLE = CYCLE_W'((1 << CYCLE_W) - 6000);
+
+  typedef enum int {
+    READY_HIGH,
+    READY_LOW,
+    READY_RANDOM
+  } ready_mode_e;
+
+  typedef struct {
+    int                 stream;
+    logic [CYCLE_W-1:0] release_cycle;
+    bit                 late;
+    int                 epoch;
+    bit                 exact;
+    bit                 expect_drop;
+    bit                 seen;
+    bit                 lost;
+    longint             posted;
+    logic [CYCLE_W-1:0] shown;
+    logic [CYCLE_W-1:0] accepted;
+    frame_header_t      header;
+  } frame_t;
+
+  typedef struct {
+    int           stream;
+    record_beat_t beats[RECORD_BEATS];
+  } record_t;
+
+  logic                                        clk;
+  logic                                        rst_n;
+  logic          [   CYCLE_W-1:0]              sched_all_cycle;
+  logic          [ NUM_SLOTS-1:0][EPOCH_W-1:0] sched_all_epoch;
+  logic                                        ft_out_header_valid;
+  header_entry_t                               ft_out_header;
+  logic                                        chan_out_valid;
+  record_beat_t                                chan_out_beat;
+  stream_event_t                               out_win_header_sent;
+  logic                                        m_axis_tvalid;
+  logic                                        m_axis_tready;
+  logic          [OUT_DATA_W-1:0]              m_axis_tdata;
+  logic          [  STREAM_W-1:0]              m_axis_tid;
+  record_e                                     m_axis_tuser;
+  logic                                        m_axis_tlast;
+  logic                                        out_regs_busy;
+  count_bus_t                                  out_regs_count;
+
+  ready_mode_e                                 ready_mode = READY_HIGH;
+  frame_t                                      frames                  [$];
+  record_t                                     expected                [$];
+  int                                          errors = 0;
+  longint                                      cycle = 0;
+  int                                          dropped_expected = 0;
+  int                                          stale_expected = 0;
+  int                                          stalled_expected = 0;
+  int                                          dropped_counted = 0;
+  int                                          stale_counted = 0;
+  int                                          stalled_counted = 0;
+  int                                          frames_seen = 0;
+  int                                          records_seen = 0;
+  int                                          data_beat = -1;
+  record_t                                     current;
+  bit                                          beat_new = 1'b1;
+  logic          [   CYCLE_W-1:0]              last_frame_release;
+  int                                          last_frame_stream = -1;
+  bit                                          order_check = 1'b0;
+  bit                                          release_reset = 1'b0;
+
+  fmg_out_buf #(
+      .NUM_STREAMS(NUM_STREAMS)
+  ) dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .sched_all_cycle    (sched_all_cycle),
+      .sched_all_epoch    (sched_all_epoch),
+      .ft_out_header_valid(ft_out_header_valid),
+      .ft_out_header      (ft_out_header),
+      .chan_out_valid     (chan_out_valid),
+      .chan_out_beat      (chan_out_beat),
+      .out_win_header_sent(out_win_header_sent),
+      .m_axis_tvalid      (m_axis_tvalid),
+      .m_axis_tready      (m_axis_tready),
+      .m_axis_tdata       (m_axis_tdata),
+      .m_axis_tid         (m_axis_tid),
+      .m_axis_tuser       (m_axis_tuser),
+      .m_axis_tlast       (m_axis_tlast),
+      .out_regs_busy      (out_regs_busy),
+      .out_regs_count     (out_regs_count)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // Free-running cycle stamp, started close to its wrap
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_all_cycle <= FIRST_CYCLE;
+    end else begin
+      sched_all_cycle <= sched_all_cycle + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) fail("watchdog expired");
+  end
+
+  // Sink
+  always @(negedge clk) begin
+    unique case (ready_mode)
+      READY_HIGH: m_axis_tready <= 1'b1;
+      READY_LOW: m_axis_tready <= 1'b0;
+      default: m_axis_tready <= ($urandom_range(0, 99) < 60);
+    endcase
+  end
+
+  task automatic fail(string reason);
+    $display("FAIL: %s %s", TEST_NAME, reason);
+    $fatal(1);
+  endtask
+
+  task automatic check(bit condition, string what);
+    if (!condition) begin
+      errors++;
+      if (errors < 20) $display("mismatch at %0d: %s", cycle, what);
+    end
+  endtask
+
+  function automatic logic signed [CYCLE_W-1:0] cycle_offset(logic [CYCLE_W-1:0] later,
+                                                             logic [CYCLE_W-1:0] earlier);
+    return later - earlier;
+  endfunction
+
+  // Stimulus
+  task automatic post_header(int stream, int lead, bit late, bit exact, bit expect_drop,
+                             int epoch = -1);
+    frame_t frame;
+    @(negedge clk);
+    frame.stream = stream;
+    frame.release_cycle = sched_all_cycle + CYCLE_W'(lead);
+    frame.late = late;
+    frame.epoch = (epoch < 0) ? int'(sched_all_epoch[stream]) : epoch;
+    frame.exact = exact;
+    frame.expect_drop = expect_drop;
+    frame.seen = 1'b0;
+    frame.lost = 1'b0;
+    frame.posted = cycle;
+    frame.header = '{
+        start_time: {$urandom, $urandom},
+        cfo: CFO_W'($urandom),
+        frac: 8'($urandom),
+        quality: quality_t'($urandom),
+        frame_count: FRAME_COUNT_W'($urandom),
+        epoch: EPOCH_W'(frame.epoch),
+        reserved: '0
+    };
+    if (release_reset) rst_n = 1'b1;
+    release_reset = 1'b0;
+    ft_out_header_valid = 1'b1;
+    ft_out_header = '{
+        stream: STREAM_W'(stream),
+        release_cycle: frame.release_cycle,
+        late: late,
+        header: frame.header
+    };
+    frames.push_back(frame);
+    if (expect_drop) stale_expected++;
+    @(negedge clk);
+    ft_out_header_valid = 1'b0;
+  endtask
+
+  // One SYMBOL record, a beat every cycle or every other cycle
+  task automatic send_record(int stream, bit sparse, bit expect_accept, int epoch = -1);
+    record_t record;
+    record.stream = stream;
+    for (int b = 0; b < RECORD_BEATS; b++) begin
+      record.beats[b] = '{
+          stream: STREAM_W'(stream),
+          epoch: EPOCH_W'((epoch < 0) ? int'(sched_all_epoch[stream]) : epoch),
+          kind: (b == 0) ? REC_SYMBOL : REC_DATA,
+          last: b == RECORD_BEATS - 1,
+          data: {$urandom, $urandom, $urandom, $urandom}
+      };
+    end
+    if (expect_accept) expected.push_back(record);
+    for (int b = 0; b < RECORD_BEATS; b++) begin
+      @(negedge clk);
+      chan_out_valid = 1'b1;
+      chan_out_beat  = record.beats[b];
+      if (sparse && b != RECORD_BEATS - 1) begin
+        @(negedge clk);
+        chan_out_valid = 1'b0;
+      end
+    end
+    @(negedge clk);
+    chan_out_valid = 1'b0;
+  endtask
+
+  // Part of a record, cut off by a reset
+  task automatic send_record_part(int stream, int beats);
+    for (int b = 0; b < beats; b++) begin
+      @(negedge clk);
+      chan_out_valid = 1'b1;
+      chan_out_beat = '{
+          stream: STREAM_W'(stream),
+          epoch: sched_all_epoch[stream],
+          kind: (b == 0) ? REC_SYMBOL : REC_DATA,
+          last: 1'b0,
+          data: {$urandom, $urandom, $urandom, $urandom}
+      };
+    end
+  endtask
+
+  // Reset in mid-traffic. Whatever was buffered is gone, and the next
+  // header may arrive in the first cycle after the reset.
+  task automatic reset_in_traffic();
+    @(negedge clk);
+    rst_n          = 1'b0;
+    chan_out_valid = 1'b0;
+    repeat (3) @(negedge clk);
+    if (m_axis_tvalid || out_regs_busy) fail("active in reset");
+    foreach (frames[i]) begin
+      if (!frames[i].seen) frames[i].lost = 1'b1;
+    end
+    expected.delete();
+    data_beat     = -1;
+    beat_new      = 1'b1;
+    release_reset = 1'b1;
+  endtask
+
+  task automatic wait_idle();
+    do @(negedge clk); while (out_regs_busy || chan_out_valid);
+    repeat (4) @(negedge clk);
+  endtask
+
+  // Monitor: records in order, headers once and on time
+  always @(posedge clk) begin
+    if (rst_n) begin
+      beat_new <= !(m_axis_tvalid && !m_axis_tready);
+      if (m_axis_tvalid && m_axis_tuser == REC_FRAME && beat_new) begin
+        note_frame_shown();
+      end
+      if (m_axis_tvalid && m_axis_tready) begin
+        if (m_axis_tuser == REC_FRAME) begin
+          note_frame_accepted();
+        end else begin
+          note_data_beat();
+        end
+      end
+      check(
+          out_win_header_sent.valid == (m_axis_tvalid && m_axis_tready
+                                          && m_axis_tuser == REC_FRAME),
+          "header sent event");
+      if (out_regs_count[CNT_DROPPED].valid) dropped_counted++;
+      if (out_regs_count[CNT_STALE].valid) stale_counted++;
+      if (out_regs_count[CNT_STALLED].valid) stalled_counted++;
+    end
+  end
+
+  task automatic note_frame_shown();
+    for (int i = 0; i < frames.size(); i++) begin
+      if (!frames[i].seen && !frames[i].lost && frames[i].stream == int'(m_axis_tid)
+          && !frames[i].expect_drop) begin
+        frames[i].shown = sched_all_cycle;
+        check(frames[i].late || cycle_offset(sched_all_cycle, frames[i].release_cycle) >= 0,
+              $sformatf("stream %0d header before its release", frames[i].stream));
+        if (frames[i].exact) begin
+          check(sched_all_cycle == frames[i].release_cycle, $sformatf(
+                "stream %0d header shown %0d cycles after release",
+                frames[i].stream,
+                cycle_offset(
+                    sched_all_cycle, frames[i].release_cycle
+                )
+                ));
+        end
+        return;
+      end
+    end
+    check(0, $sformatf("FRAME beat of stream %0d nobody posted", m_axis_tid));
+  endtask
+
+  task automatic note_frame_accepted();
+    for (int i = 0; i < frames.size(); i++) begin
+      if (!frames[i].seen && !frames[i].lost && frames[i].stream == int'(m_axis_tid)
+          && !frames[i].expect_drop) begin
+        frames[i].seen = 1'b1;
+        frames[i].accepted = sched_all_cycle;
+        frames_seen++;
+        check(m_axis_tdata == frames[i].header, "FRAME header contents");
+        check(m_axis_tlast, "tlast on a FRAME beat");
+        check(
+            out_win_header_sent.stream == m_axis_tid
+              && out_win_header_sent.epoch == EPOCH_W'(frames[i].epoch),
+            "header sent fields");
+        if (!frames[i].late && sched_all_cycle != frames[i].release_cycle) stalled_expected++;
+        if (data_beat >= 0) check(current.stream != int'(m_axis_tid), "FRAME inside own record");
+        if (order_check && last_frame_stream >= 0) begin
+          check(cycle_offset(frames[i].release_cycle, last_frame_release
+                ) > 0 || (frames[i].release_cycle == last_frame_release &&
+                          frames[i].stream > last_frame_stream),
+                "header order");
+        end
+        last_frame_release = frames[i].release_cycle;
+        last_frame_stream  = frames[i].stream;
+        return;
+      end
+    end
+    check(0, "accepted FRAME beat nobody posted");
+  endtask
+
+  task automatic note_data_beat();
+    if (data_beat < 0) begin
+      if (expected.size() == 0) begin
+        check(0, "record beat nobody expected");
+        return;
+      end
+      current   = expected.pop_front();
+      data_beat = 0;
+    end
+    check(
+        m_axis_tdata == current.beats[data_beat].data
+          && m_axis_tid == STREAM_W'(current.stream)
+          && m_axis_tuser == current.beats[data_beat].kind
+          && m_axis_tlast == current.beats[data_beat].last,
+        $sformatf("record of stream %0d beat %0d", current.stream, data_beat));
+    data_beat++;
+    if (data_beat == RECORD_BEATS) begin
+      data_beat = -1;
+      records_seen++;
+    end
+  endtask
+
+  initial begin
+    rst_n               = 1'b0;
+    ft_out_header_valid = 1'b0;
+    ft_out_header       = '0;
+    chan_out_valid      = 1'b0;
+    chan_out_beat       = '0;
+    m_axis_tready       = 1'b1;
+    for (int s = 0; s < NUM_SLOTS; s++) sched_all_epoch[s] = EPOCH_W'(s % 16);
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    if (m_axis_tvalid || out_regs_busy) fail("active after reset");
+
+    // Exact release with tready high, during another stream's record and
+    // with two headers due in consecutive cycles
+    ready_mode = READY_HIGH;
+    fork
+      send_record(20, 1'b1, 1'b1);
+      begin
+        post_header(0, 40, 1'b0, 1'b1, 1'b0);
+        post_header(1, 60, 1'b0, 1'b1, 1'b0);
+        post_header(2, 60, 1'b0, 1'b1, 1'b0);
+        post_header(3, 90, 1'b0, 1'b1, 1'b0);
+        post_header(4, 12, 1'b0, 1'b1, 1'b0);
+      end
+    join
+    wait_idle();
+
+    // A header due while its own stream's record is stalled must wait
+    ready_mode = READY_LOW;
+    send_record(5, 1'b0, 1'b1);
+    post_header(5, 10, 1'b0, 1'b0, 1'b0);
+    repeat (40) @(negedge clk);
+    check(frames[$].seen == 1'b0, "header passed its own stalled record");
+    ready_mode = READY_HIGH;
+    wait_idle();
+    check(frames[$].seen, "header after its own record");
+
+    // Random tready, headers due in consecutive cycles among records
+    ready_mode = READY_RANDOM;
+    order_check = 1'b1;
+    last_frame_stream = -1;
+    fork
+      begin
+        send_record(7, 1'b0, 1'b1);
+        send_record(8, 1'b1, 1'b1);
+        send_record(7, 1'b0, 1'b1);
+      end
+      begin
+        repeat (30) @(negedge clk);
+        for (int s = 10; s < 16; s++) begin
+          post_header(s, 80 - (s - 10), 1'b0, 1'b0, 1'b0);
+        end
+        post_header(16, 74, 1'b0, 1'b0, 1'b0);
+      end
+    join
+    wait_idle();
+    order_check = 1'b0;
+
+    // A full buffer drops the whole record, later records still fit
+    ready_mode  = READY_LOW;
+    for (int r = 0; r < 5; r++) send_record(21 + r, 1'b0, 1'b1);
+    send_record(26, 1'b0, 1'b0);
+    dropped_expected++;
+    repeat (10) @(negedge clk);
+    ready_mode = READY_HIGH;
+    repeat (120) @(negedge clk);
+    send_record(27, 1'b0, 1'b1);
+    wait_idle();
+
+    // Stale records and headers are dropped and counted
+    send_record(3, 1'b0, 1'b0, int'(sched_all_epoch[3]) + 1);
+    stale_expected++;
+    post_header(6, 30, 1'b0, 1'b0, 1'b1, int'(sched_all_epoch[6]) + 1);
+    post_header(9, 400, 1'b0, 1'b0, 1'b1);
+    repeat (10) @(negedge clk);
+    sched_all_epoch[9] = sched_all_epoch[9] + 1'b1;
+    repeat (100) @(negedge clk);
+
+    // A late header goes out at once and is not counted as stalled
+    post_header(12, -20, 1'b1, 1'b0, 1'b0);
+    wait_idle();
+    ready_mode = READY_RANDOM;
+    for (int r = 0; r < 6; r++) begin
+      fork
+        send_record(r, r[0], 1'b1);
+        post_header(28 + (r % 4), 50 + 10 * r, 1'b0, 1'b0, 1'b0);
+      join
+      wait_idle();
+    end
+    ready_mode = READY_HIGH;
+    wait_idle();
+
+    // Reset during a record and with a header pending
+    ready_mode = READY_LOW;
+    fork
+      send_record(18, 1'b0, 1'b1);
+      post_header(19, 200, 1'b0, 1'b0, 1'b0);
+    join
+    send_record_part(4, 40);
+    reset_in_traffic();
+    ready_mode = READY_HIGH;
+    fork
+      post_header(2, 30, 1'b0, 1'b1, 1'b0);
+      begin
+        @(negedge clk);
+        send_record(6, 1'b1, 1'b1);
+      end
+    join
+    wait_idle();
+
+    foreach (frames[i]) begin
+      if (!frames[i].expect_drop && !frames[i].lost)
+        check(frames[i].seen, $sformatf("header of stream %0d lost", frames[i].stream));
+    end
+    check(expected.size() == 0 && data_beat == -1, "records missing at the end");
+    check(dropped_counted == dropped_expected, $sformatf(
+          "CNT_DROPPED %0d against %0d", dropped_counted, dropped_expected));
+    check(stale_counted == stale_expected, $sformatf(
+          "CNT_STALE %0d against %0d", stale_counted, stale_expected));
+    check(stalled_counted == stalled_expected, $sformatf(
+          "CNT_STALLED %0d against %0d", stalled_counted, stalled_expected));
+    check(stalled_expected > 0, "no stalled header exercised");
+    $display("records %0d, headers %0d, stalled %0d, dropped %0d, stale %0d", records_seen,
+             frames_seen, stalled_counted, dropped_counted, stale_counted);
+    if (errors != 0) fail($sformatf("%0d mismatches", errors));
+    $display("PASS: %s", TEST_NAME);
+    $finish;
+  end
+
+endmodule
