@@ -1,0 +1,280 @@
+// Carrier frequency offset from the correlator sums
+//
+// The lag-64 sum of section A and the summed lag-128 sums of sections A and B
+// are scaled to 18 bits and go through one CORDIC on consecutive cycles. The
+// lag-128 angle gives the fine estimate within +/-1 subcarrier, and we add
+// the multiple of 2 subcarriers that brings it nearest the lag-64 estimate,
+// which covers +/-2. A request is held while its angles are computed, so
+// requests must be at least a round apart.
+module fmg_cfo
+  import fmg_pkg::*;
+(
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic         sched_cfo_valid,
+    input  cfo_request_t sched_cfo_request,
+    output logic         cfo_ft_valid,
+    output ft_job_t      cfo_ft_job
+);
+
+  localparam int unsigned VECTOR_W = MANT_W;
+  localparam int unsigned WIDE_W = SUM_W + 1;
+  localparam int unsigned LOW_W = SUM_W / 2;
+  localparam int unsigned LENGTH_W = $clog2(WIDE_W + 1);
+  localparam int unsigned ANGLE_GUARD = 4;
+  localparam int unsigned FINE_W = ANGLE_W + ANGLE_GUARD;
+  localparam int unsigned ITERATIONS = 18;
+  // Request to job, read by the bound checker
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int unsigned LATENCY = 6 + ITERATIONS + 1 + 2;
+  /* verilator lint_on UNUSEDPARAM */
+  localparam int unsigned ESTIMATE_W = FINE_W + 3;
+  localparam int unsigned CFO_FRAC_W = 13;
+  localparam int unsigned CFO_SHIFT = FINE_W - 1 - CFO_FRAC_W;
+
+  // Two subcarriers and one subcarrier in fine angle units (pi = 2^(FINE_W-1))
+  localparam logic signed [ESTIMATE_W-1:0] TWO_CARRIERS = ESTIMATE_W'(1) <<< FINE_W;
+  localparam logic signed [ESTIMATE_W-1:0] ONE_CARRIER = ESTIMATE_W'(1) <<< (FINE_W - 1);
+  localparam logic signed [ESTIMATE_W-1:0] CFO_MAX = ESTIMATE_W'((1 << (CFO_W - 1)) - 1);
+  localparam logic signed [ESTIMATE_W-1:0] CFO_MIN = -ESTIMATE_W'(1 << (CFO_W - 1));
+
+  typedef logic signed [WIDE_W-1:0] wide_t;
+
+  typedef struct packed {
+    wide_t re;
+    wide_t im;
+  } wide_cplx_t;
+
+  typedef struct packed {
+    logic signed [VECTOR_W-1:0] re;
+    logic signed [VECTOR_W-1:0] im;
+  } vector_t;
+
+  function automatic logic [LENGTH_W-1:0] bit_length(logic [WIDE_W-1:0] value);
+    bit_length = '0;
+    for (int unsigned i = 0; i < WIDE_W; i++) begin
+      if (value[i]) bit_length = LENGTH_W'(i + 1);
+    end
+  endfunction
+
+  function automatic logic [LENGTH_W-1:0] vector_length(wide_cplx_t value);
+    vector_length = bit_length((value.re ^ {WIDE_W{value.re[WIDE_W-1]}}) |
+                               (value.im ^ {WIDE_W{value.im[WIDE_W-1]}}));
+  endfunction
+
+  // Scales so that the larger part has exactly VECTOR_W-1 significant bits
+  // Only the low VECTOR_W bits of the shifted parts are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic vector_t scale(wide_cplx_t value, logic [LENGTH_W-1:0] length);
+    wide_t re;
+    wide_t im;
+    if (length > LENGTH_W'(VECTOR_W - 1)) begin
+      re = value.re >>> (length - LENGTH_W'(VECTOR_W - 1));
+      im = value.im >>> (length - LENGTH_W'(VECTOR_W - 1));
+    end else begin
+      re = value.re <<< (LENGTH_W'(VECTOR_W - 1) - length);
+      im = value.im <<< (LENGTH_W'(VECTOR_W - 1) - length);
+    end
+    scale.re = re[VECTOR_W-1:0];
+    scale.im = im[VECTOR_W-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic wide_cplx_t widen(csum_t value);
+    widen.re = WIDE_W'(value.re);
+    widen.im = WIDE_W'(value.im);
+  endfunction
+
+  logic        [           5:1] valid_q;
+  ft_job_t                      job_q;
+  csum_t                        p64_q1;
+  csum_t                        p128_a_q1;
+  csum_t                        p128_b_q1;
+
+  logic        [       LOW_W:0] low_re_q2;
+  logic        [       LOW_W:0] low_im_q2;
+  csum_t                        p64_q2;
+  csum_t                        p128_a_q2;
+  csum_t                        p128_b_q2;
+
+  wide_cplx_t                   p64_q3;
+  wide_cplx_t                   p128_q3;
+
+  logic        [  LENGTH_W-1:0] length64_q4;
+  logic        [  LENGTH_W-1:0] length128_q4;
+  wide_cplx_t                   p64_q4;
+  wide_cplx_t                   p128_q4;
+
+  vector_t                      vector64_q5;
+  vector_t                      vector128_q5;
+  vector_t                      vector128_q6;
+  logic                         second_q6;
+
+  logic                         cordic_valid;
+  vector_t                      cordic_vector;
+  logic                         angle_valid;
+  logic signed [    FINE_W-1:0] angle;
+  logic                         angle_pair_q;
+  logic signed [    FINE_W-1:0] angle64_q;
+
+  logic signed [ESTIMATE_W-1:0] estimate64;
+  logic signed [ESTIMATE_W-1:0] estimate128;
+  logic signed [ESTIMATE_W-1:0] distance;
+  logic                         estimate_valid_q;
+  logic signed [ESTIMATE_W-1:0] rounded128;
+  logic signed [ESTIMATE_W-1:0] rounded128_q;
+  logic signed [ESTIMATE_W-1:0] carrier_step_q;
+  logic signed [ESTIMATE_W-1:0] estimate;
+
+  // Valid pipeline
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q   <= '0;
+      second_q6 <= 1'b0;
+    end else begin
+      valid_q   <= {valid_q[4:1], sched_cfo_valid};
+      second_q6 <= valid_q[5];
+    end
+  end
+
+  // Stage 1: request register, the job is held until its estimate leaves
+  always_ff @(posedge clk) begin
+    if (sched_cfo_valid) begin
+      job_q     <= sched_cfo_request.job;
+      p64_q1    <= sched_cfo_request.p64_a;
+      p128_a_q1 <= sched_cfo_request.p128_a;
+      p128_b_q1 <= sched_cfo_request.p128_b;
+    end
+  end
+
+  // Stages 2 and 3: lag-128 sum of both sections, carry split
+  always_ff @(posedge clk) begin
+    if (valid_q[1]) begin
+      low_re_q2 <= {1'b0, p128_a_q1.re[LOW_W-1:0]} + {1'b0, p128_b_q1.re[LOW_W-1:0]};
+      low_im_q2 <= {1'b0, p128_a_q1.im[LOW_W-1:0]} + {1'b0, p128_b_q1.im[LOW_W-1:0]};
+      p64_q2    <= p64_q1;
+      p128_a_q2 <= p128_a_q1;
+      p128_b_q2 <= p128_b_q1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[2]) begin
+      p64_q3 <= widen(p64_q2);
+      p128_q3.re <= {
+        (WIDE_W - LOW_W)'($signed(
+            p128_a_q2.re[SUM_W-1:LOW_W]
+        )) + (WIDE_W - LOW_W)'($signed(
+            p128_b_q2.re[SUM_W-1:LOW_W]
+        )) + (WIDE_W - LOW_W)'(low_re_q2[LOW_W]),
+        low_re_q2[LOW_W-1:0]
+      };
+      p128_q3.im <= {
+        (WIDE_W - LOW_W)'($signed(
+            p128_a_q2.im[SUM_W-1:LOW_W]
+        )) + (WIDE_W - LOW_W)'($signed(
+            p128_b_q2.im[SUM_W-1:LOW_W]
+        )) + (WIDE_W - LOW_W)'(low_im_q2[LOW_W]),
+        low_im_q2[LOW_W-1:0]
+      };
+    end
+  end
+
+  // Stages 4 and 5: scale both vectors to 18 bits
+  always_ff @(posedge clk) begin
+    if (valid_q[3]) begin
+      length64_q4  <= vector_length(p64_q3);
+      length128_q4 <= vector_length(p128_q3);
+      p64_q4       <= p64_q3;
+      p128_q4      <= p128_q3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[4]) begin
+      vector64_q5  <= scale(p64_q4, length64_q4);
+      vector128_q5 <= scale(p128_q4, length128_q4);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[5]) begin
+      vector128_q6 <= vector128_q5;
+    end
+  end
+
+  // Shared CORDIC, lag 64 first and lag 128 on the next cycle
+  assign cordic_valid  = valid_q[5] || second_q6;
+  assign cordic_vector = second_q6 ? vector128_q6 : vector64_q5;
+
+  fmg_cordic #(
+      .IN_W      (VECTOR_W),
+      .ANGLE_W   (FINE_W),
+      .ITERATIONS(ITERATIONS)
+  ) u_cordic (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (cordic_valid),
+      .in_x     (cordic_vector.re),
+      .in_y     (cordic_vector.im),
+      .out_valid(angle_valid),
+      .out_angle(angle)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      angle_pair_q     <= 1'b0;
+      estimate_valid_q <= 1'b0;
+      cfo_ft_valid     <= 1'b0;
+    end else begin
+      angle_pair_q     <= angle_valid && !angle_pair_q;
+      estimate_valid_q <= angle_valid && angle_pair_q;
+      cfo_ft_valid     <= estimate_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (angle_valid && !angle_pair_q) begin
+      angle64_q <= angle;
+    end
+  end
+
+  // Lag choice in fine units, where 2^(FINE_W-1) is one subcarrier
+  assign estimate64  = ESTIMATE_W'(angle64_q) <<< 1;
+  assign estimate128 = ESTIMATE_W'(angle);
+  assign distance    = estimate64 - estimate128;
+
+  // The lag-128 estimate is rounded to 2^-13 subcarriers here, which is
+  // exact for the whole estimate because the step is a multiple of it
+  assign rounded128 = (estimate128 + (ESTIMATE_W'(1) <<< (CFO_SHIFT - 1))) >>> CFO_SHIFT;
+
+  always_ff @(posedge clk) begin
+    if (angle_valid && angle_pair_q) begin
+      rounded128_q <= rounded128;
+      if (distance > ONE_CARRIER) begin
+        carrier_step_q <= TWO_CARRIERS >>> CFO_SHIFT;
+      end else if (distance < -ONE_CARRIER) begin
+        carrier_step_q <= -(TWO_CARRIERS >>> CFO_SHIFT);
+      end else begin
+        carrier_step_q <= '0;
+      end
+    end
+  end
+
+  // Estimate in 2^-13 subcarriers, saturated
+  assign estimate = rounded128_q + carrier_step_q;
+
+  always_ff @(posedge clk) begin
+    if (estimate_valid_q) begin
+      cfo_ft_job <= job_q;
+      if (estimate > CFO_MAX) begin
+        cfo_ft_job.cfo <= CFO_W'(CFO_MAX);
+      end else if (estimate < CFO_MIN) begin
+        cfo_ft_job.cfo <= CFO_W'(CFO_MIN);
+      end else begin
+        cfo_ft_job.cfo <= estimate[CFO_W-1:0];
+      end
+    end
+  end
+
+endmodule
