@@ -4,8 +4,8 @@
 // are scaled to 18 bits and go through one CORDIC on consecutive cycles. The
 // lag-128 angle gives the fine estimate within +/-1 subcarrier, and we add
 // the multiple of 2 subcarriers that brings it nearest the lag-64 estimate,
-// which covers +/-2. A request is held while its angles are computed, so
-// requests must be at least a round apart.
+// which covers +/-2. Streams can post in adjacent slots, so requests wait in
+// a queue with room for every stream and are launched a round apart.
 module fmg_cfo
   import fmg_pkg::*;
 (
@@ -85,6 +85,18 @@ module fmg_cfo
     widen.im = WIDE_W'(value.im);
   endfunction
 
+  localparam int unsigned QUEUE_ADDR_W = $clog2(NUM_SLOTS);
+  localparam int unsigned SPACING_W = $clog2(NUM_SLOTS) + 1;
+
+  // Request queue
+  logic [QUEUE_ADDR_W-1:0] queue_write_q;
+  logic [QUEUE_ADDR_W-1:0] queue_read_q;
+  logic [QUEUE_ADDR_W:0] queue_count_q;
+  logic [SPACING_W-1:0] spacing_q;
+  logic queue_pop;
+  logic launch_valid;
+  cfo_request_t launch_request;
+
   logic        [           5:1] valid_q;
   ft_job_t                      job_q;
   csum_t                        p64_q1;
@@ -126,24 +138,65 @@ module fmg_cfo
   logic signed [ESTIMATE_W-1:0] carrier_step_q;
   logic signed [ESTIMATE_W-1:0] estimate;
 
+  // Request queue, one launch a round
+  assign queue_pop = (queue_count_q != '0) && (spacing_q == SPACING_W'(NUM_SLOTS));
+
+  fmg_ram_1r1w #(
+      .WIDTH($bits(cfo_request_t)),
+      .DEPTH(NUM_SLOTS)
+  ) u_queue (
+      .clk          (clk),
+      .read_enable  (queue_pop),
+      .read_address (queue_read_q),
+      .read_data    (launch_request),
+      .write_enable (sched_cfo_valid),
+      .write_address(queue_write_q),
+      .write_data   (sched_cfo_request)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_write_q <= '0;
+      queue_read_q  <= '0;
+      queue_count_q <= '0;
+      spacing_q     <= SPACING_W'(NUM_SLOTS);
+      launch_valid  <= 1'b0;
+    end else begin
+      if (sched_cfo_valid) begin
+        queue_write_q <= queue_write_q + 1'b1;
+      end
+      if (queue_pop) begin
+        queue_read_q <= queue_read_q + 1'b1;
+      end
+      queue_count_q <= queue_count_q + (QUEUE_ADDR_W + 1)'(sched_cfo_valid)
+          - (QUEUE_ADDR_W + 1)'(queue_pop);
+      if (queue_pop) begin
+        spacing_q <= SPACING_W'(1);
+      end else if (spacing_q != SPACING_W'(NUM_SLOTS)) begin
+        spacing_q <= spacing_q + 1'b1;
+      end
+      launch_valid <= queue_pop;
+    end
+  end
+
   // Valid pipeline
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q   <= '0;
       second_q6 <= 1'b0;
     end else begin
-      valid_q   <= {valid_q[4:1], sched_cfo_valid};
+      valid_q   <= {valid_q[4:1], launch_valid};
       second_q6 <= valid_q[5];
     end
   end
 
   // Stage 1: request register, the job is held until its estimate leaves
   always_ff @(posedge clk) begin
-    if (sched_cfo_valid) begin
-      job_q     <= sched_cfo_request.job;
-      p64_q1    <= sched_cfo_request.p64_a;
-      p128_a_q1 <= sched_cfo_request.p128_a;
-      p128_b_q1 <= sched_cfo_request.p128_b;
+    if (launch_valid) begin
+      job_q     <= launch_request.job;
+      p64_q1    <= launch_request.p64_a;
+      p128_a_q1 <= launch_request.p128_a;
+      p128_b_q1 <= launch_request.p128_b;
     end
   end
 

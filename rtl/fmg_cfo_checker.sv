@@ -10,7 +10,9 @@ module fmg_cfo_checker
     input logic [STREAM_W-1:0] sched_cfo_stream,
     input logic [EPOCH_W-1:0] sched_cfo_epoch,
     input logic    cfo_ft_valid,
-    input ft_job_t cfo_ft_job
+    input ft_job_t cfo_ft_job,
+    input logic    queue_push,
+    input logic [$clog2(NUM_SLOTS):0] queue_count
 );
 
   localparam int unsigned AGE_W = $clog2(NUM_SLOTS) + 1;
@@ -46,7 +48,7 @@ module fmg_cfo_checker
     end
   end
 
-  // One request is held at a time
+  // One launch a round
   property p_request_spacing;
     @(posedge clk) disable iff (!rst_n) sched_cfo_valid |-> age_q == AGE_W'(NUM_SLOTS);
   endproperty
@@ -69,6 +71,15 @@ module fmg_cfo_checker
         cfo_ft_job
     );
   endproperty
+
+  // Every stream has at most one job posted, so the queue never overflows
+  property p_queue_room;
+    @(posedge clk) disable iff (!rst_n) queue_push |-> queue_count < ($clog2(NUM_SLOTS) + 1)'(NUM_SLOTS);
+  endproperty
+
+  a_queue_room :
+  assert property (p_queue_room)
+  else $error("cfo: request queue overflow");
 
   a_request_spacing :
   assert property (p_request_spacing)
@@ -97,9 +108,11 @@ bind fmg_cfo fmg_cfo_checker #(
 ) u_checker (
     .clk             (clk),
     .rst_n           (rst_n),
-    .sched_cfo_valid (sched_cfo_valid),
-    .sched_cfo_stream(sched_cfo_request.job.stream),
-    .sched_cfo_epoch (sched_cfo_request.job.epoch),
+    .sched_cfo_valid (launch_valid),
+    .sched_cfo_stream(launch_request.job.stream),
+    .sched_cfo_epoch (launch_request.job.epoch),
+    .queue_push      (sched_cfo_valid),
+    .queue_count     (queue_count_q),
     .cfo_ft_valid    (cfo_ft_valid),
     .cfo_ft_job      (cfo_ft_job)
 );

@@ -21,7 +21,7 @@ verilate tb_fmg_correlator rtl/fmg_pkg.sv rtl/fmg_ram_1r1w.sv \
   rtl/fmg_correlator_checker.sv dv/unit/corr/tb_fmg_correlator.sv
 "$build/tb_fmg_correlator_obj/Vtb_fmg_correlator" +cases="$build/cases"
 
-verilate tb_fmg_cfo rtl/fmg_pkg.sv rtl/fmg_cordic.sv rtl/fmg_cfo.sv \
+verilate tb_fmg_cfo rtl/fmg_pkg.sv rtl/fmg_ram_1r1w.sv rtl/fmg_cordic.sv rtl/fmg_cfo.sv \
   rtl/fmg_cfo_checker.sv dv/unit/corr/tb_fmg_cfo.sv
 "$build/tb_fmg_cfo_obj/Vtb_fmg_cfo"
 

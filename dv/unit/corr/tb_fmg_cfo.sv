@@ -2,7 +2,8 @@
 module tb_fmg_cfo;
   import fmg_pkg::*;
 
-  localparam int unsigned CFO_LATENCY = 27;
+  // Core latency plus two cycles through the request queue
+  localparam int unsigned CFO_LATENCY = 27 + 2;
   localparam int unsigned NUM_RANDOM = 400;
   localparam int unsigned WATCHDOG = 100000;
   localparam real PI = 3.14159265358979323846;
@@ -23,6 +24,8 @@ module tb_fmg_cfo;
 
   expect_t     pending [$];
   int unsigned cycle;
+  int unsigned last_due;
+  bit          burst;
   int unsigned checked;
   int unsigned errors;
   int          worst;
@@ -129,13 +132,18 @@ module tb_fmg_cfo;
     expected.job = item.job;
     expected.job.cfo = CFO_W'(float_cfo(item));
     expected.carriers = carriers;
+    // Launches are a round apart, so a burst drains one request a round
     expected.due = cycle + CFO_LATENCY + 1;
+    if (last_due != 0 && expected.due < last_due + NUM_SLOTS) expected.due = last_due + NUM_SLOTS;
+    last_due = expected.due;
     pending.push_back(expected);
     sched_cfo_valid   <= 1'b1;
     sched_cfo_request <= item;
     @(posedge clk);
-    sched_cfo_valid <= 1'b0;
-    repeat (NUM_SLOTS - 1 + $urandom_range(8)) @(posedge clk);
+    if (!burst) begin
+      sched_cfo_valid <= 1'b0;
+      repeat (NUM_SLOTS - 1 + $urandom_range(8)) @(posedge clk);
+    end
   endtask
 
   function automatic real random_magnitude();
@@ -179,6 +187,8 @@ module tb_fmg_cfo;
   initial begin
     real directed[$];
     cycle             = 0;
+    last_due          = 0;
+    burst             = 1'b0;
     checked           = 0;
     errors            = 0;
     worst             = 0;
@@ -250,7 +260,15 @@ module tb_fmg_cfo;
       request(carriers, random_magnitude(), random_magnitude(), spread, 0.02);
     end
 
-    repeat (CFO_LATENCY + 4) @(posedge clk);
+    // Requests in adjacent cycles, as streams in adjacent slots post them
+    burst = 1'b1;
+    for (int unsigned i = 0; i < NUM_SLOTS; i++) begin
+      request(-1.9 + 0.12 * real'(i), random_magnitude(), random_magnitude(), 0.0, 0.0);
+    end
+    burst = 1'b0;
+    sched_cfo_valid <= 1'b0;
+
+    repeat (NUM_SLOTS * NUM_SLOTS + CFO_LATENCY + 4) @(posedge clk);
     if (pending.size() != 0) report($sformatf("%0d estimates missing", pending.size()));
     if (checked == 0) report("no estimate checked");
     $display("cfo: %0d estimates, worst error %0d LSB of 2^-13 subcarrier", checked, worst);
