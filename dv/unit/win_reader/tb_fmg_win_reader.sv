@@ -1,0 +1,528 @@
+// Window reader testbench
+module tb_fmg_win_reader;
+  import fmg_pkg::*;
+
+  localparam string TEST_NAME = "win_reader_unit";
+  localparam int unsigned STREAMS = 4;
+  localparam int unsigned WRITE_PERIOD = 8;
+  localparam int unsigned WATCHDOG_CYCLES = 400_000;
+  localparam real PI = 3.14159265358979;
+  localparam int TOLERANCE = 3;
+
+  logic clk;
+  logic rst_n;
+  logic [NUM_SLOTS-1:0][EPOCH_W-1:0] sched_all_epoch;
+  write_event_t sched_all_written;
+  logic ft_win_decision_valid;
+  decision_t ft_win_decision;
+  stream_event_t out_win_header_sent;
+  logic chan_win_slip_valid;
+  slip_t chan_win_slip;
+  logic regs_win_build;
+  logic win_ref_read;
+  logic [BIN_W-1:0] win_ref_address;
+  cplx16_t ref_win_data;
+  hist_req_t win_hist_req;
+  logic hist_win_grant;
+  logic hist_win_valid;
+  hist_rsp_t hist_win_rsp;
+  logic win_fft_valid;
+  logic win_fft_first;
+  logic win_fft_inverse;
+  fft_tag_t win_fft_tag;
+  cplx16_t win_fft_sample;
+  stream_event_t win_sched_done;
+  logic win_regs_busy;
+  count_bus_t win_regs_count;
+
+  fmg_win_reader #(
+      .NUM_STREAMS(STREAMS)
+  ) u_dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .sched_all_epoch      (sched_all_epoch),
+      .sched_all_written    (sched_all_written),
+      .ft_win_decision_valid(ft_win_decision_valid),
+      .ft_win_decision      (ft_win_decision),
+      .out_win_header_sent  (out_win_header_sent),
+      .chan_win_slip_valid  (chan_win_slip_valid),
+      .chan_win_slip        (chan_win_slip),
+      .regs_win_build       (regs_win_build),
+      .win_ref_read         (win_ref_read),
+      .win_ref_address      (win_ref_address),
+      .ref_win_data         (ref_win_data),
+      .win_hist_req         (win_hist_req),
+      .hist_win_grant       (hist_win_grant),
+      .hist_win_valid       (hist_win_valid),
+      .hist_win_rsp         (hist_win_rsp),
+      .win_fft_valid        (win_fft_valid),
+      .win_fft_first        (win_fft_first),
+      .win_fft_inverse      (win_fft_inverse),
+      .win_fft_tag          (win_fft_tag),
+      .win_fft_sample       (win_fft_sample),
+      .win_sched_done       (win_sched_done),
+      .win_regs_busy        (win_regs_busy),
+      .win_regs_count       (win_regs_count)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  task automatic fail(input string reason);
+    $display("FAIL: %s %s", TEST_NAME, reason);
+    $fatal(1);
+  endtask
+
+  // Stream contents
+  function automatic cplx16_t sample_of(int s, int n);
+    cplx16_t v;
+    v.re = 16'(((n * 37 + s * 1001) % 20000) - 10000);
+    v.im = 16'(((n * 53 + s * 777 + 4000) % 18000) - 9000);
+    return v;
+  endfunction
+
+  function automatic logic [TIME_W-1:0] time_of(int s, int n);
+    logic [TIME_W-1:0] origin;
+    origin = s == 1 ? 64'hFFFF_FFFF_FFFF_0000 : 64'(s) * 64'h1_0000_0000 + 64'd12345;
+    return origin + 64'(n) * 64'(3 + s);
+  endfunction
+
+  // History model
+  int written[STREAMS];
+  logic [TIME_W-1:0] cycle_written;
+  longint cycle = 0;
+
+  typedef struct {
+    logic valid;
+    int   stream;
+    int   column;
+    int   written;
+  } access_t;
+
+  access_t access_q[2];
+
+  function automatic hist_rsp_t column_of(int s, int c, int count);
+    hist_rsp_t r;
+    int newest;
+    r = '0;
+    r.written = INDEX_W'(count);
+    r.latest_time = count > 0 ? time_of(s, count - 1) : '0;
+    newest = count - 1 - (((count - 1 - c) % 64 + 64) % 64);
+    for (int k = 0; k < HIST_DEPTH; k++) begin
+      int n;
+      n = newest - 64 * k;
+      if (n >= 0) begin
+        r.column[k].sample  = sample_of(s, n);
+        r.column[k].time_lo = time_of(s, n) [TIME_LO_W-1:0];
+      end
+    end
+    return r;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      access_q[0].valid <= 1'b0;
+      access_q[1].valid <= 1'b0;
+      hist_win_valid <= 1'b0;
+    end else begin
+      access_q[0].valid <= hist_win_grant;
+      access_q[0].stream <= int'(win_hist_req.stream);
+      access_q[0].column <= int'(win_hist_req.column);
+      access_q[0].written <= written[win_hist_req.stream];
+      access_q[1] <= access_q[0];
+      hist_win_valid <= access_q[1].valid;
+      if (access_q[1].valid) begin
+        hist_win_rsp <= column_of(access_q[1].stream, access_q[1].column, access_q[1].written);
+      end
+    end
+  end
+
+  // Grants come in about three cycles of four
+  bit grants_paused = 1'b0;
+  bit writes_paused = 1'b0;
+
+  always @(negedge clk) begin
+    hist_win_grant = win_hist_req.valid && !grants_paused && ($urandom % 4 != 0);
+  end
+
+  // Writes, one stream a cycle in turn
+  always @(negedge clk) begin
+    sched_all_written = '0;
+    if (rst_n && !writes_paused && cycle % (WRITE_PERIOD / STREAMS) == 0) begin
+      int s;
+      s = int'((cycle / (WRITE_PERIOD / STREAMS)) % STREAMS);
+      sched_all_written.valid = 1'b1;
+      sched_all_written.stream = STREAM_W'(s);
+      sched_all_written.index = INDEX_W'(written[s]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && sched_all_written.valid) begin
+      written[sched_all_written.stream] <= written[sched_all_written.stream] + 1;
+    end
+  end
+
+  // Preamble table
+  cplx16_t table_data[FFT_N];
+
+  always @(posedge clk) begin
+    if (win_ref_read) begin
+      ref_win_data <= table_data[win_ref_address];
+    end
+  end
+
+  // Expected windows per stream
+  typedef struct {
+    int start;
+    int offset;
+    window_kind_e kind;
+    int symbol;
+    int epoch;
+    int cfo;
+    int frame;
+  } window_t;
+
+  window_t expected[STREAMS][$];
+  window_t build_expected[$];
+  int windows_seen = 0;
+  int done_seen[STREAMS];
+  int count_evicted = 0;
+  int count_stale = 0;
+  int count_slips = 0;
+  int fed_windows[STREAMS];
+  int fed_order[$];
+
+  // FFT input checks
+  int position = -1;
+  window_t current;
+  int current_stream;
+
+  always @(posedge clk) begin
+    if (!rst_n && win_fft_valid) begin
+      fail("FFT input during reset");
+    end
+    if (rst_n) begin
+      cycle++;
+      if (cycle > WATCHDOG_CYCLES) begin
+        for (int s = 0; s < STREAMS; s++) begin
+          $display("stream %0d: fed %0d, expected left %0d, written %0d, done %0d", s,
+                   fed_windows[s], expected[s].size(), written[s], done_seen[s]);
+        end
+        $display("evicted %0d slips %0d stale %0d", count_evicted, count_slips, count_stale);
+        fail("watchdog expired");
+      end
+      if (win_regs_count[CNT_EVICTED].valid) count_evicted++;
+      if (win_regs_count[CNT_STALE].valid) count_stale++;
+      if (win_regs_count[CNT_SLIPS].valid) count_slips++;
+      if (win_sched_done.valid) done_seen[win_sched_done.stream]++;
+
+      if (win_fft_first) begin
+        if (position != -1) fail("first inside a window");
+        if (!win_fft_valid) fail("first without valid");
+        position = 0;
+        current_stream = int'(win_fft_tag.stream);
+        if (win_fft_tag.kind == WIN_BUILD) begin
+          if (build_expected.size() == 0) fail("unexpected build window");
+          current = build_expected.pop_front();
+          if (!win_fft_inverse) fail("build window not inverse");
+        end else begin
+          if (expected[current_stream].size() == 0) begin
+            fail($sformatf("unexpected window of stream %0d", current_stream));
+          end
+          current = expected[current_stream].pop_front();
+          if (win_fft_inverse) fail("stream window marked inverse");
+          if (win_fft_tag.kind != current.kind || int'(win_fft_tag.symbol) != current.symbol ||
+              int'(win_fft_tag.epoch) != current.epoch || int'($signed(
+                  win_fft_tag.cfo
+              )) != current.cfo || int'(win_fft_tag.frame_count) != current.frame) begin
+            fail($sformatf("stream %0d window at %0d has a wrong tag", current_stream, current.start
+                 ));
+          end
+          if (win_fft_tag.start_time != time_of(current_stream, current.start)) begin
+            fail($sformatf(
+                 "stream %0d window at %0d start time %h",
+                 current_stream,
+                 current.start,
+                 win_fft_tag.start_time
+                 ));
+          end
+          fed_windows[current_stream]++;
+          fed_order.push_back(current_stream);
+        end
+      end
+      if (win_fft_valid) begin
+        int n;
+        cplx16_t source;
+        logic signed [15:0] got_re;
+        logic signed [15:0] got_im;
+        real angle;
+        real want_re;
+        real want_im;
+        if (position < 0) fail("valid outside a window");
+        n = (position >> 2) + 64 * (position & 3);
+        if (current.kind == WIN_BUILD) begin
+          source = table_data[n];
+          angle  = 0.0;
+        end else begin
+          source = sample_of(current_stream, current.start + n);
+          angle  = -2.0 * PI * real'(current.cfo) / 8192.0 * real'(current.offset + n) / 256.0;
+        end
+        want_re = real'(source.re) * $cos(angle) - real'(source.im) * $sin(angle);
+        want_im = real'(source.re) * $sin(angle) + real'(source.im) * $cos(angle);
+        got_re  = win_fft_sample.re;
+        got_im  = win_fft_sample.im;
+        if (real'(got_re) - want_re > TOLERANCE || want_re - real'(got_re) > TOLERANCE ||
+            real'(got_im) - want_im > TOLERANCE || want_im - real'(got_im) > TOLERANCE) begin
+          fail($sformatf(
+               "stream %0d window at %0d sample %0d: %0d %0d, want %0.1f %0.1f",
+               current_stream,
+               current.start,
+               n,
+               got_re,
+               got_im,
+               want_re,
+               want_im
+               ));
+        end
+        position++;
+        if (position == FFT_N) begin
+          position = -1;
+          windows_seen++;
+        end
+      end else if (position >= 0) begin
+        fail("gap inside a window");
+      end
+    end
+  end
+
+  // Stimulus helpers
+  task automatic wait_written(int s, int count);
+    while (written[s] < count) @(posedge clk);
+  endtask
+
+  task automatic post_decision(int s, int window_index, int symbols, cp_sel_e cp, int cfo,
+                               int frame, bit at_once = 1'b0);
+    if (!at_once) begin
+      @(negedge clk);
+    end
+    ft_win_decision_valid = 1'b1;
+    ft_win_decision = '0;
+    ft_win_decision.stream = STREAM_W'(s);
+    ft_win_decision.epoch = sched_all_epoch[s];
+    ft_win_decision.found = 1'b1;
+    ft_win_decision.window_index = INDEX_W'(window_index);
+    ft_win_decision.cfo = CFO_W'(cfo);
+    ft_win_decision.cp_sel = cp;
+    ft_win_decision.symbols = SYMBOLS_W'(symbols);
+    ft_win_decision.frame_count = FRAME_COUNT_W'(frame);
+    @(negedge clk);
+    ft_win_decision_valid = 1'b0;
+  endtask
+
+  function automatic window_t window(int s, int start, int origin, window_kind_e kind, int symbol,
+                                     int cfo, int frame);
+    return
+    '{
+        start: start,
+        offset: start - origin,
+        kind: kind,
+        symbol: symbol,
+        epoch: int'(sched_all_epoch[s]),
+        cfo: cfo,
+        frame: frame
+    }
+    ;
+  endfunction
+
+  task automatic send_header(int s);
+    @(negedge clk);
+    out_win_header_sent.valid  = 1'b1;
+    out_win_header_sent.stream = STREAM_W'(s);
+    out_win_header_sent.epoch  = sched_all_epoch[s];
+    @(negedge clk);
+    out_win_header_sent = '0;
+  endtask
+
+  task automatic send_slip(int s, bit later);
+    @(negedge clk);
+    chan_win_slip_valid  = 1'b1;
+    chan_win_slip.stream = STREAM_W'(s);
+    chan_win_slip.epoch  = sched_all_epoch[s];
+    chan_win_slip.later  = later;
+    @(negedge clk);
+    chan_win_slip_valid = 1'b0;
+  endtask
+
+  // Stimulus
+  initial begin
+    int w0;
+    int w1;
+    int w2;
+    int w3;
+    void'($urandom(5));
+    rst_n = 1'b1;
+    sched_all_epoch = '0;
+    sched_all_written = '0;
+    ft_win_decision_valid = 1'b0;
+    ft_win_decision = '0;
+    out_win_header_sent = '0;
+    chan_win_slip_valid = 1'b0;
+    chan_win_slip = '0;
+    regs_win_build = 1'b0;
+    hist_win_valid = 1'b0;
+    hist_win_rsp = '0;
+    for (int s = 0; s < STREAMS; s++) begin
+      written[s] = 0;
+      done_seen[s] = 0;
+      fed_windows[s] = 0;
+    end
+    #0.5 rst_n = 1'b0;
+    for (int k = 0; k < FFT_N; k++) begin
+      table_data[k].re = 16'((k * 97) % 8000 - 4000);
+      table_data[k].im = 16'((k * 61) % 6000 - 3000);
+    end
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Build while idle
+    @(negedge clk);
+    regs_win_build = 1'b1;
+    build_expected.push_back('{start: 0, offset: 0, kind: WIN_BUILD, symbol: 0, epoch: 0,
+                             cfo: 0, frame: 0});
+    @(negedge clk);
+    regs_win_build = 1'b0;
+
+    // Stream 0: three symbols, a slip before the FCH and one back after it
+    wait_written(0, 700);
+    w0 = written[0] - 400;
+    post_decision(0, w0, 3, CP_QUARTER, 1200, 7);
+    expected[0].push_back(window(0, w0, w0, WIN_PREAMBLE, 0, 1200, 7));
+    while (fed_windows[0] < 1) @(posedge clk);
+    send_slip(0, 1'b1);
+    expected[0].push_back(window(0, w0 + 321, w0, WIN_SYMBOL, 0, 1200, 7));
+    send_header(0);
+    while (fed_windows[0] < 2) @(posedge clk);
+    send_slip(0, 1'b0);
+    expected[0].push_back(window(0, w0 + 640, w0, WIN_SYMBOL, 1, 1200, 7));
+    expected[0].push_back(window(0, w0 + 960, w0, WIN_SYMBOL, 2, 1200, 7));
+
+    // Stream 1: time wraps through zero, one symbol, 1/32 prefix
+    w1 = written[1] - 350;
+    post_decision(1, w1, 1, CP_THIRTYSECOND, -3000, 2);
+    expected[1].push_back(window(1, w1, w1, WIN_PREAMBLE, 0, -3000, 2));
+    expected[1].push_back(window(1, w1 + 264, w1, WIN_SYMBOL, 0, -3000, 2));
+    wait_written(1, w1 + 264 + 400);
+    if (fed_windows[1] != 1) begin
+      fail("symbol window read before its FRAME header");
+    end
+    send_header(1);
+
+    // Stream 3: section-B window already overwritten
+    w3 = written[3] - 1100;
+    post_decision(3, w3, 1, CP_QUARTER, 0, 0);
+    expected[3].push_back(window(3, w3 + 320, w3, WIN_SYMBOL, 0, 0, 0));
+    send_header(3);
+
+    // Stream 2: a restart after its section-B window, then a new frame
+    w2 = written[2] - 400;
+    post_decision(2, w2, 2, CP_EIGHTH, 500, 1);
+    expected[2].push_back(window(2, w2, w2, WIN_PREAMBLE, 0, 500, 1));
+    while (fed_windows[2] < 1) @(posedge clk);
+    @(negedge clk);
+    sched_all_epoch[2] = sched_all_epoch[2] + 1'b1;
+    repeat (20) @(negedge clk);
+    w2 = written[2] - 300;
+    post_decision(2, w2, 1, CP_SIXTEENTH, -800, 2);
+    expected[2].push_back(window(2, w2, w2, WIN_PREAMBLE, 0, -800, 2));
+    expected[2].push_back(window(2, w2 + 272, w2, WIN_SYMBOL, 0, -800, 2));
+    send_header(2);
+
+    // Drain
+    for (int s = 0; s < STREAMS; s++) begin
+      while (expected[s].size() != 0) @(posedge clk);
+    end
+    while (win_regs_busy) @(posedge clk);
+    repeat (50) @(posedge clk);
+
+    // Least slack first, the lower stream on a tie
+    grants_paused = 1'b1;
+    w1 = written[1] - 300;
+    post_decision(1, w1, 0, CP_QUARTER, 0, 4);
+    expected[1].push_back(window(1, w1, w1, WIN_PREAMBLE, 0, 0, 4));
+    writes_paused = 1'b1;
+    repeat (10) @(negedge clk);
+    w2 = written[2] - 300;
+    post_decision(2, w2, 0, CP_QUARTER, 0, 3);
+    expected[2].push_back(window(2, w2, w2, WIN_PREAMBLE, 0, 0, 3));
+    w0 = written[0] - 300;
+    post_decision(0, w0, 0, CP_QUARTER, 0, 8);
+    expected[0].push_back(window(0, w0, w0, WIN_PREAMBLE, 0, 0, 8));
+    w3 = written[3] - 500;
+    post_decision(3, w3, 0, CP_QUARTER, 0, 1);
+    expected[3].push_back(window(3, w3, w3, WIN_PREAMBLE, 0, 0, 1));
+    repeat (10) @(negedge clk);
+    fed_order.delete();
+    grants_paused = 1'b0;
+    while (expected[0].size() != 0 || expected[2].size() != 0 || expected[3].size() != 0)
+    @(posedge clk);
+    writes_paused = 1'b0;
+    if (fed_order.size() != 4 || fed_order[0] != 1 || fed_order[1] != 3 || fed_order[2] != 0 ||
+        fed_order[3] != 2) begin
+      fail("windows not taken least slack first, lowest stream on a tie");
+    end
+    while (win_regs_busy) @(posedge clk);
+
+    // A window overwritten while its columns are read is dropped
+    w2 = written[2] - 1015;
+    post_decision(2, w2, 0, CP_QUARTER, 0, 5);
+    while (!(win_hist_req.valid && win_hist_req.stream == 2 && int'(win_hist_req.column) == (w2 + 4) % 64)) begin
+      @(posedge clk);
+    end
+    grants_paused = 1'b1;
+    repeat (400) @(negedge clk);
+    grants_paused = 1'b0;
+    while (win_regs_busy) @(posedge clk);
+    repeat (4) @(posedge clk);
+    if (count_evicted != 2) begin
+      fail("window overwritten during its read was not dropped");
+    end
+
+    // Reset while a window is being fed, then a decision in the first cycle after it
+    w1 = written[1] - 300;
+    post_decision(1, w1, 2, CP_QUARTER, 100, 3);
+    expected[1].push_back(window(1, w1, w1, WIN_PREAMBLE, 0, 100, 3));
+    while (position < 100) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    sched_all_epoch = '0;
+    for (int s = 0; s < STREAMS; s++) begin
+      written[s] = 0;
+      expected[s].delete();
+    end
+    position = -1;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    post_decision(3, 40, 0, CP_EIGHTH, -50, 9, 1'b1);
+    expected[3].push_back(window(3, 40, 40, WIN_PREAMBLE, 0, -50, 9));
+    while (expected[3].size() != 0) @(posedge clk);
+    while (win_regs_busy) @(posedge clk);
+    repeat (50) @(posedge clk);
+
+    if (build_expected.size() != 0) fail("build window missing");
+    if (done_seen[0] != 2 || done_seen[1] != 2 || done_seen[2] != 3 || done_seen[3] != 3) begin
+      fail($sformatf(
+           "done events %0d %0d %0d %0d", done_seen[0], done_seen[1], done_seen[2], done_seen[3]));
+    end
+    if (count_evicted != 2 || count_slips != 0 || count_stale != 1) begin
+      fail($sformatf(
+           "counts evicted %0d slips %0d stale %0d", count_evicted, count_slips, count_stale));
+    end
+    $display("%0d windows checked", windows_seen);
+    $display("PASS: %s", TEST_NAME);
+    $finish;
+  end
+
+endmodule
