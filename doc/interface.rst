@@ -210,18 +210,25 @@ combined metric of section A and section B for ``d`` in ``[d^ - S, d^ + S]``:
    RB(d) = sum_{k=0}^{127+CP} |z(d-k)|^2
    M(d)  = |PA + PB|^2 / (RA + RB)^2
 
-The pseudo-path ``g b`` is the time-domain section-B reference with its
+The derotation phase is counted from the first sample of that span, so
+``y(i) = r(i) exp(-j 2 pi inc (i - i0) / 2^24)`` with
+``i0 = d^ - S - E - 511 - 2 CP`` and ``inc = 8 cfo``. The pseudo-path ``g b`` is the time-domain section-B reference with its
 prefix, ``b(m) = ref((m - CP) mod 256)``, placed ``lambda`` samples ahead of
 the predicted section-B start (``u = d^ - 255 - CP - lambda``) and scaled by
 ``g = 2^(x - ALPHA_SHIFT)``, a shift only. The exponent ``x`` follows the
 stream's own level: with ``m`` the position of the leading one of
 ``R128`` at the first peak, ``x = floor((m - 33) / 2)`` clamped to -12 to
 2 (-12 when that sum is zero). ``g = 0`` when PSEUDO_ENABLE is clear or no
-reference has been built. The pseudo-path enters the section-B sums only;
-the samples themselves stay clean.
+reference has been built. The pseudo-path enters the section-B sums only,
+and the samples themselves stay clean. In fixed point the copy is
+``round(b 2^(x - ALPHA_SHIFT))``: a left shift of at most 2, a right shift
+rounded half up, zero beyond 18 places, and ``z`` saturated to 18 bits.
 
 The peak ``d_pk`` is the ``d`` with the largest ``M`` (the earliest wins a
-tie). If ``M(d_pk) < THR128`` the job is a false detection.
+tie). If ``M(d_pk) < THR128``, or the denominator is zero because the
+whole span is zero, the job is a false detection. A false detection
+carries only the stream, epoch, CFO, prefix, symbol count and frame count,
+and its other fields are zero.
 
 First arrival
 ~~~~~~~~~~~~~
@@ -250,7 +257,8 @@ the README).
 
 The fractional timing is the vertex of a parabola through ``|c|^2`` at
 ``l_fa - 1``, ``l_fa`` and ``l_fa + 1``, ``(c- - c+) / (2 (c- - 2 c0 + c+))``,
-clamped to -0.5 to 0.5 and given as a signed 8-bit number in 1/128 sample.
+clamped to -0.5 to 0.5 and given as a signed number in 1/128 sample, from
+-64 to 63.
 It is zero at the window edges or where the curvature is not negative.
 
 Decision
@@ -480,7 +488,9 @@ Offset Name       Access Fields (reset value)
 ====== ========== ====== ===================================================================
 
 CP_SEL 0 to 3 is a prefix of 1/4, 1/8, 1/16, 1/32. SEARCH_HALF above 32
-acts as 32 and XCORR_EARLY above 48 acts as 48. ALPHA_SHIFT 0 to 3 scales
+acts as 32, XCORR_EARLY above 48 acts as 48 and SYMBOLS above 200 acts
+as 200 (the derotation phase is counted over at most 65,536 samples of a
+frame). ALPHA_SHIFT 0 to 3 scales
 the pseudo-path by 1, 1/2, 1/4 or 1/8. SYMBOLS counts the symbols read after
 the preamble, the FCH included.
 

@@ -1,0 +1,490 @@
+// Fine-timing engine
+//
+// Jobs from the CFO unit are queued and served in order. Each job's history
+// span is copied, derotated, into one of two buffers while the previous job
+// is searched in the other: first the combined metric with the pseudo-path,
+// then the sign-reference cross-correlation for the first arrival. The
+// decision goes to the scheduler and the window reader, and a found frame's
+// header goes to the output buffer with its release cycle.
+module fmg_fine_timing
+  import fmg_pkg::*;
+  import fmg_ft_pkg::*;
+#(
+    // Shared by every unit; the engine serves any stream number it is given
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int unsigned NUM_STREAMS = 32
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [  CYCLE_W-1:0]              sched_all_cycle,
+    input logic [NUM_SLOTS-1:0][EPOCH_W-1:0] sched_all_epoch,
+
+    input logic    cfo_ft_valid,
+    input ft_job_t cfo_ft_job,
+
+    output hist_req_t ft_hist_req,
+    input  logic      hist_ft_grant,
+    input  logic      hist_ft_valid,
+    input  hist_rsp_t hist_ft_rsp,
+
+    input logic                 fft_ft_valid,
+    // Build windows are recognized by their bin numbers
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                 fft_ft_first,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic     [BIN_W-1:0] fft_ft_bin,
+    input fft_tag_t             fft_ft_tag,
+    input cplx18_t              fft_ft_value,
+
+    output logic          ft_all_decision_valid,
+    output decision_t     ft_all_decision,
+    output logic          ft_out_header_valid,
+    output header_entry_t ft_out_header,
+
+    output logic       ft_regs_ref_ready,
+    output logic       ft_regs_busy,
+    output count_bus_t ft_regs_count
+);
+
+  typedef enum logic [2:0] {
+    SEARCH_IDLE,
+    SEARCH_METRIC,
+    SEARCH_XCORR,
+    SEARCH_SIDE,
+    SEARCH_HANDOFF
+  } search_state_e;
+
+  // Queue and take
+  logic                                         queue_pop;
+  logic                                         queue_pop_valid;
+  ft_job_t                                      queue_pop_job;
+  logic                                         queue_empty;
+  // Watched by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                         queue_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                         take_pending_q;
+  logic                                         take_stale;
+  logic                                         stale_hold_q;
+
+  // Buffers
+  logic                                         write_select_q;
+  logic                                         read_select_q;
+  logic          [          1:0]                buffer_full_q;
+  ft_ctx_t       [          1:0]                buffer_ctx_q;
+  ft_ctx_t                                      ctx;
+
+  // Reference
+  logic          [BUF_LANES-1:0]                ref_read;
+  logic          [BUF_LANES-1:0][    BIN_W-1:0] ref_address;
+  cplx16_t       [BUF_LANES-1:0]                ref_data;
+  logic          [     TAPS-1:0]                sign_re;
+  logic          [     TAPS-1:0]                sign_im;
+
+  // Snapshot
+  logic                                         snapshot_start;
+  logic                                         snapshot_busy;
+  logic                                         snapshot_done;
+  ft_ctx_t                                      snapshot_ctx;
+  logic          [BUF_LANES-1:0]                write_valid;
+  logic          [BUF_LANES-1:0][   WORD_W-1:0] write_word;
+  cplx16_t       [BUF_LANES-1:0]                write_clean;
+  cplx_pseudo_t  [BUF_LANES-1:0]                write_pseudo;
+  side_t         [BUF_LANES-1:0]                write_side;
+
+  // Buffer reads
+  logic          [          1:0]                clean_read;
+  logic          [          1:0][   WORD_W-1:0] clean_word;
+  cplx16_t       [          1:0][BUF_LANES-1:0] clean_data;
+  logic          [          1:0]                pseudo_read;
+  logic          [          1:0][   WORD_W-1:0] pseudo_word;
+  cplx_pseudo_t  [          1:0][BUF_LANES-1:0] pseudo_data;
+  logic          [          1:0]                metric_clean_read;
+  logic          [          1:0][   WORD_W-1:0] metric_clean_word;
+  logic                                         xcorr_clean_read;
+  logic          [   WORD_W-1:0]                xcorr_clean_word;
+  logic                                         side_read;
+  logic          [   WORD_W-1:0]                side_word;
+  side_t         [BUF_LANES-1:0]                side_data;
+
+  // Search
+  search_state_e                                search_state_q;
+  logic          [          1:0]                side_step_q;
+  logic                                         metric_start;
+  logic                                         metric_done;
+  logic                                         metric_found;
+  logic                                         metric_low;
+  logic          [    POS_W-1:0]                metric_peak_pos;
+  logic          [   MANT_W-1:0]                metric_numerator;
+  logic          [   MANT_W-1:0]                metric_denominator;
+  logic                                         xcorr_start;
+  logic                                         xcorr_busy;
+  logic                                         xcorr_done;
+  logic signed   [    LAG_W-1:0]                xcorr_lag;
+  logic                                         xcorr_edge;
+  logic          [    MAG_W-1:0]                xcorr_before;
+  logic          [    MAG_W-1:0]                xcorr_at;
+  logic          [    MAG_W-1:0]                xcorr_after;
+
+  logic                                         found_q;
+  logic                                         low_metric_q;
+  logic          [    POS_W-1:0]                peak_pos_q;
+  logic          [   MANT_W-1:0]                numerator_q;
+  logic          [   MANT_W-1:0]                denominator_q;
+  logic signed   [    LAG_W-1:0]                lag_q;
+  logic                                         edge_q;
+  logic          [    MAG_W-1:0]                before_q;
+  logic          [    MAG_W-1:0]                at_q;
+  logic          [    MAG_W-1:0]                after_q;
+  logic signed   [      POS_W:0]                body_pos_q;
+  logic          [    POS_W-1:0]                start_pos_q;
+  logic          [    POS_W-1:0]                end_pos_q;
+  logic          [          1:0]                start_lane_q;
+  logic          [          1:0]                end_lane_q;
+  side_t                                        side_start_q;
+
+  // Decision
+  logic                                         decide_start;
+  logic                                         decide_busy;
+  logic                                         count_frame;
+  logic                                         count_false;
+  logic                                         count_late;
+  logic                                         count_stale;
+  logic          [ STREAM_W-1:0]                count_stream;
+  logic          [ STREAM_W-1:0]                take_stream_q;
+
+  // Queue
+  fmg_ft_queue u_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(cfo_ft_valid),
+      .push_job  (cfo_ft_job),
+      .pop       (queue_pop),
+      .pop_valid (queue_pop_valid),
+      .pop_job   (queue_pop_job),
+      .empty     (queue_empty),
+      .full      (queue_full)
+  );
+
+  // Take the next job once the write buffer is free
+  assign queue_pop = !queue_empty && !take_pending_q && !snapshot_busy && !snapshot_start &&
+      !buffer_full_q[write_select_q] && !stale_hold_q;
+  assign take_stale = queue_pop_valid &&
+      queue_pop_job.epoch != sched_all_epoch[queue_pop_job.stream];
+  assign snapshot_start = queue_pop_valid && !take_stale;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_pending_q <= 1'b0;
+      stale_hold_q   <= 1'b0;
+      take_stream_q  <= '0;
+    end else begin
+      take_pending_q <= queue_pop;
+      if (take_stale && count_stale) begin
+        stale_hold_q  <= 1'b1;
+        take_stream_q <= queue_pop_job.stream;
+      end else begin
+        stale_hold_q <= 1'b0;
+      end
+    end
+  end
+
+  fmg_ft_ref u_ref (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .fft_ft_valid(fft_ft_valid),
+      .fft_ft_bin  (fft_ft_bin),
+      .fft_ft_tag  (fft_ft_tag),
+      .fft_ft_value(fft_ft_value),
+      .lane_read   (ref_read),
+      .lane_address(ref_address),
+      .lane_data   (ref_data),
+      .sign_re     (sign_re),
+      .sign_im     (sign_im),
+      .ref_ready   (ft_regs_ref_ready)
+  );
+
+  fmg_ft_snapshot u_snapshot (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (snapshot_start),
+      .start_job    (queue_pop_job),
+      .ref_ready    (ft_regs_ref_ready),
+      .ft_hist_req  (ft_hist_req),
+      .hist_ft_grant(hist_ft_grant),
+      .hist_ft_valid(hist_ft_valid),
+      .hist_ft_rsp  (hist_ft_rsp),
+      .ref_read     (ref_read),
+      .ref_address  (ref_address),
+      .ref_data     (ref_data),
+      .write_valid  (write_valid),
+      .write_word   (write_word),
+      .write_clean  (write_clean),
+      .write_pseudo (write_pseudo),
+      .write_side   (write_side),
+      .busy         (snapshot_busy),
+      .done         (snapshot_done),
+      .done_ctx     (snapshot_ctx)
+  );
+
+  // Buffer hand-over
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_select_q <= 1'b0;
+      read_select_q  <= 1'b0;
+      buffer_full_q  <= '0;
+      buffer_ctx_q   <= '0;
+    end else begin
+      if (snapshot_done) begin
+        buffer_full_q[write_select_q] <= 1'b1;
+        buffer_ctx_q[write_select_q]  <= snapshot_ctx;
+        write_select_q                <= !write_select_q;
+      end
+      if (decide_start) begin
+        buffer_full_q[read_select_q] <= 1'b0;
+        read_select_q                <= !read_select_q;
+      end
+    end
+  end
+
+  assign ctx = buffer_ctx_q[read_select_q];
+
+  fmg_ft_buffer u_buffer (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .write_select(write_select_q),
+      .write_valid (write_valid),
+      .write_word  (write_word),
+      .write_clean (write_clean),
+      .write_pseudo(write_pseudo),
+      .write_side  (write_side),
+      .read_select (read_select_q),
+      .clean_read  (clean_read),
+      .clean_word  (clean_word),
+      .clean_data  (clean_data),
+      .pseudo_read (pseudo_read),
+      .pseudo_word (pseudo_word),
+      .pseudo_data (pseudo_data),
+      .side_read   (side_read),
+      .side_word   (side_word),
+      .side_data   (side_data)
+  );
+
+  // The metric and the cross-correlation never read at the same time
+  assign clean_read[0] = metric_clean_read[0] || xcorr_clean_read;
+  assign clean_word[0] = xcorr_busy ? xcorr_clean_word : metric_clean_word[0];
+  assign clean_read[1] = metric_clean_read[1];
+  assign clean_word[1] = metric_clean_word[1];
+
+  fmg_ft_metric u_metric (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start           (metric_start),
+      .cp_words        (ctx.cp[6:2]),
+      .first_pos       (ctx.first_pos),
+      .slide_pos       (ctx.slide_pos),
+      .last_pos        (ctx.last_pos),
+      .thr128          (ctx.job.cfg.thr128),
+      .clean_read      (metric_clean_read),
+      .clean_word      (metric_clean_word),
+      .clean_data      (clean_data),
+      .pseudo_read     (pseudo_read),
+      .pseudo_word     (pseudo_word),
+      .pseudo_data     (pseudo_data),
+      .done            (metric_done),
+      .found           (metric_found),
+      .low_metric      (metric_low),
+      .peak_pos        (metric_peak_pos),
+      .peak_numerator  (metric_numerator),
+      .peak_denominator(metric_denominator)
+  );
+
+  fmg_ft_xcorr u_xcorr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (xcorr_start),
+      .peak_pos     (metric_peak_pos),
+      .early        (ctx.early),
+      .arrival_shift(ctx.job.cfg.arrival_shift),
+      .sign_re      (sign_re),
+      .sign_im      (sign_im),
+      .clean_read   (xcorr_clean_read),
+      .clean_word   (xcorr_clean_word),
+      .clean_data   (clean_data[0]),
+      .busy         (xcorr_busy),
+      .done         (xcorr_done),
+      .arrival_lag  (xcorr_lag),
+      .at_edge      (xcorr_edge),
+      .mag_before   (xcorr_before),
+      .mag_at       (xcorr_at),
+      .mag_after    (xcorr_after)
+  );
+
+  // Search sequence of the read buffer
+  assign metric_start = search_state_q == SEARCH_IDLE && buffer_full_q[read_select_q];
+  assign xcorr_start  = search_state_q == SEARCH_METRIC && metric_done && metric_found &&
+      ctx.ref_used;
+  assign decide_start = search_state_q == SEARCH_HANDOFF && !decide_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      search_state_q <= SEARCH_IDLE;
+      side_step_q    <= '0;
+      found_q        <= 1'b0;
+      low_metric_q   <= 1'b0;
+      peak_pos_q     <= '0;
+      numerator_q    <= '0;
+      denominator_q  <= '0;
+      lag_q          <= '0;
+      edge_q         <= 1'b0;
+      before_q       <= '0;
+      at_q           <= '0;
+      after_q        <= '0;
+      body_pos_q     <= '0;
+      start_pos_q    <= '0;
+      end_pos_q      <= '0;
+      start_lane_q   <= '0;
+      end_lane_q     <= '0;
+      side_start_q   <= '0;
+    end else begin
+      unique case (search_state_q)
+        SEARCH_IDLE: begin
+          if (metric_start) begin
+            search_state_q <= SEARCH_METRIC;
+          end
+        end
+        SEARCH_METRIC: begin
+          if (metric_done) begin
+            found_q       <= metric_found;
+            low_metric_q  <= metric_low;
+            peak_pos_q    <= metric_peak_pos;
+            numerator_q   <= metric_numerator;
+            denominator_q <= metric_denominator;
+            lag_q         <= '0;
+            edge_q        <= 1'b1;
+            before_q      <= '0;
+            at_q          <= '0;
+            after_q       <= '0;
+            if (!metric_found) begin
+              search_state_q <= SEARCH_HANDOFF;
+            end else if (ctx.ref_used) begin
+              search_state_q <= SEARCH_XCORR;
+            end else begin
+              search_state_q <= SEARCH_SIDE;
+              side_step_q    <= '0;
+            end
+          end
+        end
+        SEARCH_XCORR: begin
+          if (xcorr_done) begin
+            lag_q          <= xcorr_lag;
+            edge_q         <= xcorr_edge;
+            before_q       <= xcorr_before;
+            at_q           <= xcorr_at;
+            after_q        <= xcorr_after;
+            search_state_q <= SEARCH_SIDE;
+            side_step_q    <= '0;
+          end
+        end
+
+        // Times of the start sample and of the last section-B sample
+        SEARCH_SIDE: begin
+          side_step_q <= side_step_q + 1'b1;
+          unique case (side_step_q)
+            2'd0: begin
+              body_pos_q <= (POS_W + 1)'(peak_pos_q) - (POS_W + 1)'(255) + (POS_W + 1)'(lag_q);
+            end
+            2'd1: begin
+              start_pos_q <= POS_W'(body_pos_q) - POS_W'(256) - POS_W'({ctx.cp, 1'b0});
+              end_pos_q   <= POS_W'(body_pos_q) + POS_W'(255);
+            end
+            2'd2: begin
+              start_lane_q <= start_pos_q[1:0];
+              end_lane_q   <= end_pos_q[1:0];
+            end
+            default: begin
+              side_start_q   <= side_data[start_lane_q];
+              search_state_q <= SEARCH_HANDOFF;
+            end
+          endcase
+        end
+        SEARCH_HANDOFF: begin
+          if (decide_start) begin
+            search_state_q <= SEARCH_IDLE;
+          end
+        end
+        default: search_state_q <= SEARCH_IDLE;
+      endcase
+    end
+  end
+
+  // Two side reads: the start sample in step 2, the last sample in step 3
+  always_comb begin
+    side_read = 1'b0;
+    side_word = '0;
+    if (search_state_q == SEARCH_SIDE && side_step_q == 2'd2) begin
+      side_read = 1'b1;
+      side_word = WORD_W'(start_pos_q >> 2);
+    end else if (search_state_q == SEARCH_SIDE && side_step_q == 2'd3) begin
+      side_read = 1'b1;
+      side_word = WORD_W'(end_pos_q >> 2);
+    end
+  end
+
+  fmg_ft_decide u_decide (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .sched_all_cycle      (sched_all_cycle),
+      .sched_all_epoch      (sched_all_epoch),
+      .start                (decide_start),
+      .ctx                  (ctx),
+      .found                (found_q),
+      .low_metric           (low_metric_q),
+      .peak_numerator       (numerator_q),
+      .peak_denominator     (denominator_q),
+      .body_pos             (body_pos_q),
+      .at_edge              (edge_q),
+      .mag_before           (before_q),
+      .mag_at               (at_q),
+      .mag_after            (after_q),
+      .side_start           (side_start_q),
+      .side_end             (side_data[end_lane_q]),
+      .ft_all_decision_valid(ft_all_decision_valid),
+      .ft_all_decision      (ft_all_decision),
+      .ft_out_header_valid  (ft_out_header_valid),
+      .ft_out_header        (ft_out_header),
+      .busy                 (decide_busy),
+      .count_frame          (count_frame),
+      .count_false          (count_false),
+      .count_late           (count_late),
+      .count_stale          (count_stale),
+      .count_stream         (count_stream)
+  );
+
+  // Counter events
+  always_comb begin
+    ft_regs_count = '0;
+    ft_regs_count[CNT_FRAMES].valid  = count_frame;
+    ft_regs_count[CNT_FRAMES].stream = count_stream;
+    ft_regs_count[CNT_FALSE].valid   = count_false;
+    ft_regs_count[CNT_FALSE].stream  = count_stream;
+    ft_regs_count[CNT_LATE].valid    = count_late;
+    ft_regs_count[CNT_LATE].stream   = count_stream;
+    if (count_stale) begin
+      ft_regs_count[CNT_STALE].valid  = 1'b1;
+      ft_regs_count[CNT_STALE].stream = count_stream;
+    end else if (stale_hold_q) begin
+      ft_regs_count[CNT_STALE].valid  = 1'b1;
+      ft_regs_count[CNT_STALE].stream = take_stream_q;
+    end else if (take_stale) begin
+      ft_regs_count[CNT_STALE].valid  = 1'b1;
+      ft_regs_count[CNT_STALE].stream = queue_pop_job.stream;
+    end
+  end
+
+  assign ft_regs_busy = !queue_empty || take_pending_q || snapshot_busy || buffer_full_q != '0 ||
+      search_state_q != SEARCH_IDLE || decide_busy || stale_hold_q;
+
+endmodule

@@ -1,0 +1,672 @@
+// Combined section-A and section-B timing metric over the search range
+//
+// The sums P = P_A + P_B and R = R_A + R_B are first built for the position
+// just before the slide start, four terms a cycle, and then slid one position
+// a cycle by adding the entering and subtracting the leaving terms. Section-B
+// terms come from the pseudo copy of the buffer. Each position's ratio is
+// reduced to two 18-bit mantissas and compared by cross-multiplication, with
+// even and odd positions tracked apart so the compare loop has two cycles.
+module fmg_ft_metric
+  import fmg_pkg::*;
+  import fmg_ft_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic             start,
+    input logic [      4:0] cp_words,
+    input logic [POS_W-1:0] first_pos,
+    input logic [POS_W-1:0] slide_pos,
+    input logic [POS_W-1:0] last_pos,
+    input logic [THR_W-1:0] thr128,
+
+    output logic         [1:0]                clean_read,
+    output logic         [1:0][   WORD_W-1:0] clean_word,
+    input  cplx16_t      [1:0][BUF_LANES-1:0] clean_data,
+    output logic         [1:0]                pseudo_read,
+    output logic         [1:0][   WORD_W-1:0] pseudo_word,
+    input  cplx_pseudo_t [1:0][BUF_LANES-1:0] pseudo_data,
+
+    output logic              done,
+    output logic              found,
+    output logic              low_metric,
+    output logic [ POS_W-1:0] peak_pos,
+    output logic [MANT_W-1:0] peak_numerator,
+    output logic [MANT_W-1:0] peak_denominator
+);
+
+  localparam int unsigned PROD_A_W = 2 * SAMPLE_W_MAX;
+  localparam int unsigned PROD_B_W = 2 * PSEUDO_W;
+  localparam int unsigned TERM_W = PROD_B_W + 2;
+  localparam int unsigned ACC_HI_W = ACC_W - ACC_LO_W;
+  localparam int unsigned SHIFT_W = 6;
+  localparam int unsigned SQUARE_W = 2 * MANT_W;
+  localparam int unsigned RATIO_W = SQUARE_W + 1;
+  localparam int unsigned THRESHOLD_W = MANT_W + THR_W;
+
+  typedef enum logic [2:0] {
+    METRIC_IDLE,
+    METRIC_INIT,
+    METRIC_SLIDE,
+    METRIC_DRAIN,
+    METRIC_MERGE,
+    METRIC_CHOOSE,
+    METRIC_THRESHOLD,
+    METRIC_DECIDE
+  } metric_state_e;
+
+  // Tag carried down the pipeline with each delta
+  typedef struct packed {
+    logic             valid;
+    logic             clear;
+    logic             compare;
+    logic             last;
+    logic [POS_W-1:0] pos;
+  } tag_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic [POS_W-1:0]  pos;
+    logic [MANT_W-1:0] numerator;
+    logic [MANT_W-1:0] denominator;
+  } best_t;
+
+  metric_state_e                                                state_q;
+  logic          [            5:0]                              count_q;
+  logic          [     WORD_W-1:0]                              word_q;
+  logic          [            1:0]                              phase_q;
+  logic                                                         prefetch_q;
+  logic          [      POS_W-1:0]                              pos_q;
+  logic                                                         init_issue_q;
+  logic                                                         init_first_q;
+  logic                                                         first_issue_q;
+
+  // Slide word registers, [copy][lane unit]
+  cplx16_t       [            1:0][         1:0][BUF_LANES-1:0] clean_next_q;
+  cplx16_t       [            1:0][         1:0][BUF_LANES-1:0] clean_now_q;
+  cplx_pseudo_t  [            1:0][         1:0][BUF_LANES-1:0] pseudo_next_q;
+  cplx_pseudo_t  [            1:0][         1:0][BUF_LANES-1:0] pseudo_now_q;
+  logic          [            1:0]                              fetch_q;
+
+  // Product lanes
+  tag_t                                                         tag_q0;
+  logic                                                         slide_q0;
+  cplx16_t       [  BUF_LANES-1:0]                              sample_a_q0;
+  cplx16_t       [  BUF_LANES-1:0]                              sample_a_lag_q0;
+  cplx_pseudo_t  [  BUF_LANES-1:0]                              sample_b_q0;
+  cplx_pseudo_t  [  BUF_LANES-1:0]                              sample_b_lag_q0;
+
+  tag_t                                                         tag_q1;
+  logic                                                         slide_q1;
+  logic signed   [   PROD_A_W-1:0]                              a_rr_q1         [BUF_LANES];
+  logic signed   [   PROD_A_W-1:0]                              a_ii_q1         [BUF_LANES];
+  logic signed   [   PROD_A_W-1:0]                              a_ir_q1         [BUF_LANES];
+  logic signed   [   PROD_A_W-1:0]                              a_ri_q1         [BUF_LANES];
+  logic signed   [   PROD_A_W-1:0]                              a_re2_q1        [BUF_LANES];
+  logic signed   [   PROD_A_W-1:0]                              a_im2_q1        [BUF_LANES];
+  logic signed   [   PROD_B_W-1:0]                              b_rr_q1         [BUF_LANES];
+  logic signed   [   PROD_B_W-1:0]                              b_ii_q1         [BUF_LANES];
+  logic signed   [   PROD_B_W-1:0]                              b_ir_q1         [BUF_LANES];
+  logic signed   [   PROD_B_W-1:0]                              b_ri_q1         [BUF_LANES];
+  logic signed   [   PROD_B_W-1:0]                              b_re2_q1        [BUF_LANES];
+  logic signed   [   PROD_B_W-1:0]                              b_im2_q1        [BUF_LANES];
+
+  tag_t                                                         tag_q2;
+  logic                                                         slide_q2;
+  logic signed   [     TERM_W-1:0]                              a_re_q2         [BUF_LANES];
+  logic signed   [     TERM_W-1:0]                              a_im_q2         [BUF_LANES];
+  logic signed   [     TERM_W-1:0]                              a_energy_q2     [BUF_LANES];
+  logic signed   [     TERM_W-1:0]                              b_re_q2         [BUF_LANES];
+  logic signed   [     TERM_W-1:0]                              b_im_q2         [BUF_LANES];
+  logic signed   [     TERM_W-1:0]                              b_energy_q2     [BUF_LANES];
+
+  tag_t                                                         tag_q3;
+  logic                                                         slide_q3;
+  logic signed   [    DELTA_W-1:0]                              re_q3           [BUF_LANES];
+  logic signed   [    DELTA_W-1:0]                              im_q3           [BUF_LANES];
+  logic signed   [    DELTA_W-1:0]                              energy_q3       [BUF_LANES];
+
+  tag_t                                                         tag_q4;
+  logic signed   [            1:0][ DELTA_W-1:0]                re_q4;
+  logic signed   [            1:0][ DELTA_W-1:0]                im_q4;
+  logic signed   [            1:0][ DELTA_W-1:0]                energy_q4;
+
+  tag_t                                                         tag_q5;
+  logic signed   [    DELTA_W-1:0]                              re_q5;
+  logic signed   [    DELTA_W-1:0]                              im_q5;
+  logic signed   [    DELTA_W-1:0]                              energy_q5;
+
+  // Split accumulator
+  tag_t                                                         tag_q6;
+  logic          [            2:0][ACC_LO_W-1:0]                low_q6;
+  logic          [            2:0]                              carry_q6;
+  logic          [            2:0][ACC_HI_W-1:0]                high_delta_q6;
+  tag_t                                                         tag_q7;
+  logic          [            2:0][ACC_LO_W-1:0]                low_q7;
+  logic          [            2:0][ACC_HI_W-1:0]                high_q7;
+
+  // Normalization
+  tag_t                                                         tag_q8;
+  logic signed   [      ACC_W-1:0]                              re_q8;
+  logic signed   [      ACC_W-1:0]                              im_q8;
+  logic signed   [      ACC_W-1:0]                              energy_q8;
+  logic          [      ACC_W-1:0]                              magnitude_q8;
+  tag_t                                                         tag_q9;
+  logic signed   [      ACC_W-1:0]                              re_q9;
+  logic signed   [      ACC_W-1:0]                              im_q9;
+  logic signed   [      ACC_W-1:0]                              energy_q9;
+  logic          [    SHIFT_W-1:0]                              shift_q9;
+  tag_t                                                         tag_q10;
+  logic signed   [     MANT_W-1:0]                              re_q10;
+  logic signed   [     MANT_W-1:0]                              im_q10;
+  logic signed   [     MANT_W-1:0]                              energy_q10;
+  tag_t                                                         tag_q11;
+  logic          [   SQUARE_W-1:0]                              re2_q11;
+  logic          [   SQUARE_W-1:0]                              im2_q11;
+  logic          [   SQUARE_W-1:0]                              energy2_q11;
+  tag_t                                                         tag_q12;
+  logic          [    RATIO_W-1:0]                              numerator_q12;
+  logic          [    RATIO_W-1:0]                              denominator_q12;
+  tag_t                                                         tag_q13;
+  logic          [    RATIO_W-1:0]                              numerator_q13;
+  logic          [    RATIO_W-1:0]                              denominator_q13;
+  logic          [    SHIFT_W-1:0]                              shift_q13;
+  tag_t                                                         tag_q14;
+  logic          [     MANT_W-1:0]                              numerator_q14;
+  logic          [     MANT_W-1:0]                              denominator_q14;
+
+  // Peak tracking
+  // The clear flag has done its work by now
+  /* verilator lint_off UNUSEDSIGNAL */
+  tag_t                                                         tag_q15;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [     MANT_W-1:0]                              numerator_q15;
+  logic          [     MANT_W-1:0]                              denominator_q15;
+  logic          [   SQUARE_W-1:0]                              candidate_q15;
+  logic          [   SQUARE_W-1:0]                              best_q15;
+  best_t         [            1:0]                              best_q;
+  logic          [   SQUARE_W-1:0]                              merge_even_q;
+  logic          [   SQUARE_W-1:0]                              merge_odd_q;
+  best_t                                                        peak_q;
+  logic          [THRESHOLD_W-1:0]                              threshold_q;
+
+  logic                                                         slide_sample;
+  logic                                                         slide_last;
+  logic          [     WORD_W-1:0]                              init_word_b;
+  logic          [     WORD_W-1:0]                              slide_word;
+  logic          [            1:0]                              slide_lane;
+  logic                                                         init_issue;
+
+
+  // Read sequencing
+  assign init_word_b  = word_q;
+  assign init_issue   = state_q == METRIC_INIT;
+  assign slide_word   = word_q + 1'b1;
+  assign slide_sample = state_q == METRIC_SLIDE && !prefetch_q;
+  assign slide_last   = slide_sample && phase_q == 2'd3 && count_q == '0;
+  assign slide_lane   = phase_q;
+
+  always_comb begin
+    clean_read  = '0;
+    pseudo_read = '0;
+    clean_word  = '0;
+    pseudo_word = '0;
+    if (state_q == METRIC_INIT) begin
+      clean_read     = 2'b11;
+      pseudo_read    = 2'b11;
+      clean_word[0]  = init_word_b - WORD_W'(64) - WORD_W'(cp_words);
+      clean_word[1]  = init_word_b - WORD_W'(96) - WORD_W'(cp_words);
+      pseudo_word[0] = init_word_b;
+      pseudo_word[1] = init_word_b - WORD_W'(32);
+    end else if (state_q == METRIC_SLIDE && phase_q == 2'd0) begin
+      clean_read     = 2'b11;
+      pseudo_read    = 2'b11;
+      clean_word[0]  = slide_word - WORD_W'(64) - WORD_W'(cp_words);
+      clean_word[1]  = slide_word - WORD_W'(96) - WORD_W'(cp_words);
+      pseudo_word[0] = slide_word;
+      pseudo_word[1] = slide_word - WORD_W'(32);
+    end else if (state_q == METRIC_SLIDE && phase_q == 2'd1) begin
+      clean_read     = 2'b11;
+      pseudo_read    = 2'b11;
+      clean_word[0]  = slide_word - WORD_W'(96) - WORD_W'({cp_words, 1'b0});
+      clean_word[1]  = slide_word - WORD_W'(128) - WORD_W'({cp_words, 1'b0});
+      pseudo_word[0] = slide_word - WORD_W'(32) - WORD_W'(cp_words);
+      pseudo_word[1] = slide_word - WORD_W'(64) - WORD_W'(cp_words);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q       <= METRIC_IDLE;
+      count_q       <= '0;
+      word_q        <= '0;
+      phase_q       <= '0;
+      prefetch_q    <= 1'b0;
+      pos_q         <= '0;
+      init_issue_q  <= 1'b0;
+      init_first_q  <= 1'b0;
+      first_issue_q <= 1'b0;
+      fetch_q       <= '0;
+    end else begin
+      init_issue_q  <= init_issue;
+      init_first_q  <= first_issue_q;
+      first_issue_q <= 1'b0;
+      fetch_q       <= {fetch_q[0], 1'b0};
+      unique case (state_q)
+        METRIC_IDLE: begin
+          if (start) begin
+            state_q       <= METRIC_INIT;
+            count_q       <= 6'(7'd31 + 7'(cp_words));
+            word_q        <= WORD_W'(slide_pos[POS_W-1:2]) - WORD_W'(32) - WORD_W'(cp_words);
+            first_issue_q <= 1'b1;
+          end
+        end
+        METRIC_INIT: begin
+          word_q  <= word_q + 1'b1;
+          count_q <= count_q - 1'b1;
+          if (count_q == '0) begin
+            state_q    <= METRIC_SLIDE;
+            word_q     <= WORD_W'(slide_pos[POS_W-1:2]) - 1'b1;
+            phase_q    <= '0;
+            prefetch_q <= 1'b1;
+            pos_q      <= slide_pos;
+            count_q    <= 6'((last_pos - slide_pos) >> 2);
+          end
+        end
+        METRIC_SLIDE: begin
+          phase_q <= phase_q + 1'b1;
+          if (phase_q == 2'd0) begin
+            fetch_q[0] <= 1'b1;
+          end
+          if (!prefetch_q) begin
+            pos_q <= pos_q + 1'b1;
+          end
+          if (phase_q == 2'd3) begin
+            word_q     <= word_q + 1'b1;
+            prefetch_q <= 1'b0;
+            if (!prefetch_q) begin
+              count_q <= count_q - 1'b1;
+            end
+            if (slide_last) begin
+              state_q <= METRIC_DRAIN;
+            end
+          end
+        end
+        METRIC_DRAIN: begin
+          if (tag_q15.valid && tag_q15.last) begin
+            state_q <= METRIC_MERGE;
+          end
+        end
+        METRIC_MERGE: state_q <= METRIC_CHOOSE;
+        METRIC_CHOOSE: state_q <= METRIC_THRESHOLD;
+        METRIC_THRESHOLD: state_q <= METRIC_DECIDE;
+        METRIC_DECIDE: state_q <= METRIC_IDLE;
+        default: state_q <= METRIC_IDLE;
+      endcase
+    end
+  end
+
+  // Slide word registers: lane-0 words land after phase 0, lane-1 words after phase 1
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clean_next_q  <= '0;
+      clean_now_q   <= '0;
+      pseudo_next_q <= '0;
+      pseudo_now_q  <= '0;
+    end else begin
+      for (int copy = 0; copy < 2; copy++) begin
+        if (fetch_q[0]) begin
+          clean_next_q[copy][0]  <= clean_data[copy];
+          pseudo_next_q[copy][0] <= pseudo_data[copy];
+        end
+        if (fetch_q[1]) begin
+          clean_next_q[copy][1]  <= clean_data[copy];
+          pseudo_next_q[copy][1] <= pseudo_data[copy];
+        end
+      end
+      if (state_q == METRIC_SLIDE && phase_q == 2'd3) begin
+        clean_now_q  <= clean_next_q;
+        pseudo_now_q <= pseudo_next_q;
+      end
+    end
+  end
+
+  // Lane inputs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_q0          <= '0;
+      slide_q0        <= 1'b0;
+      sample_a_q0     <= '0;
+      sample_a_lag_q0 <= '0;
+      sample_b_q0     <= '0;
+      sample_b_lag_q0 <= '0;
+    end else begin
+      tag_q0   <= '0;
+      slide_q0 <= 1'b0;
+      if (init_issue_q) begin
+        tag_q0.valid    <= 1'b1;
+        tag_q0.clear    <= init_first_q;
+        sample_a_q0     <= clean_data[0];
+        sample_a_lag_q0 <= clean_data[1];
+        sample_b_q0     <= pseudo_data[0];
+        sample_b_lag_q0 <= pseudo_data[1];
+      end else if (slide_sample) begin
+        tag_q0.valid    <= 1'b1;
+        tag_q0.compare  <= pos_q >= first_pos && pos_q <= last_pos;
+        tag_q0.last     <= slide_last;
+        tag_q0.pos      <= pos_q;
+        slide_q0        <= 1'b1;
+        sample_a_q0     <= '0;
+        sample_a_lag_q0 <= '0;
+        sample_b_q0     <= '0;
+        sample_b_lag_q0 <= '0;
+        for (int unit = 0; unit < 2; unit++) begin
+          sample_a_q0[unit]     <= clean_now_q[0][unit][slide_lane];
+          sample_a_lag_q0[unit] <= clean_now_q[1][unit][slide_lane];
+          sample_b_q0[unit]     <= pseudo_now_q[0][unit][slide_lane];
+          sample_b_lag_q0[unit] <= pseudo_now_q[1][unit][slide_lane];
+        end
+      end
+    end
+  end
+
+  // Products
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_q1   <= '0;
+      slide_q1 <= 1'b0;
+      a_rr_q1  <= '{default: '0};
+      a_ii_q1  <= '{default: '0};
+      a_ir_q1  <= '{default: '0};
+      a_ri_q1  <= '{default: '0};
+      a_re2_q1 <= '{default: '0};
+      a_im2_q1 <= '{default: '0};
+      b_rr_q1  <= '{default: '0};
+      b_ii_q1  <= '{default: '0};
+      b_ir_q1  <= '{default: '0};
+      b_ri_q1  <= '{default: '0};
+      b_re2_q1 <= '{default: '0};
+      b_im2_q1 <= '{default: '0};
+    end else begin
+      tag_q1   <= tag_q0;
+      slide_q1 <= slide_q0;
+      for (int lane = 0; lane < BUF_LANES; lane++) begin
+        a_rr_q1[lane]  <= sample_a_q0[lane].re * sample_a_lag_q0[lane].re;
+        a_ii_q1[lane]  <= sample_a_q0[lane].im * sample_a_lag_q0[lane].im;
+        a_ir_q1[lane]  <= sample_a_q0[lane].im * sample_a_lag_q0[lane].re;
+        a_ri_q1[lane]  <= sample_a_q0[lane].re * sample_a_lag_q0[lane].im;
+        a_re2_q1[lane] <= sample_a_q0[lane].re * sample_a_q0[lane].re;
+        a_im2_q1[lane] <= sample_a_q0[lane].im * sample_a_q0[lane].im;
+        b_rr_q1[lane]  <= sample_b_q0[lane].re * sample_b_lag_q0[lane].re;
+        b_ii_q1[lane]  <= sample_b_q0[lane].im * sample_b_lag_q0[lane].im;
+        b_ir_q1[lane]  <= sample_b_q0[lane].im * sample_b_lag_q0[lane].re;
+        b_ri_q1[lane]  <= sample_b_q0[lane].re * sample_b_lag_q0[lane].im;
+        b_re2_q1[lane] <= sample_b_q0[lane].re * sample_b_q0[lane].re;
+        b_im2_q1[lane] <= sample_b_q0[lane].im * sample_b_q0[lane].im;
+      end
+    end
+  end
+
+  // Terms, then one delta a cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_q2      <= '0;
+      slide_q2    <= 1'b0;
+      a_re_q2     <= '{default: '0};
+      a_im_q2     <= '{default: '0};
+      a_energy_q2 <= '{default: '0};
+      b_re_q2     <= '{default: '0};
+      b_im_q2     <= '{default: '0};
+      b_energy_q2 <= '{default: '0};
+      tag_q3      <= '0;
+      slide_q3    <= 1'b0;
+      re_q3       <= '{default: '0};
+      im_q3       <= '{default: '0};
+      energy_q3   <= '{default: '0};
+      tag_q4      <= '0;
+      re_q4       <= '0;
+      im_q4       <= '0;
+      energy_q4   <= '0;
+      tag_q5      <= '0;
+      re_q5       <= '0;
+      im_q5       <= '0;
+      energy_q5   <= '0;
+    end else begin
+      tag_q2   <= tag_q1;
+      slide_q2 <= slide_q1;
+      for (int lane = 0; lane < BUF_LANES; lane++) begin
+        a_re_q2[lane]     <= TERM_W'(a_rr_q1[lane]) + TERM_W'(a_ii_q1[lane]);
+        a_im_q2[lane]     <= TERM_W'(a_ir_q1[lane]) - TERM_W'(a_ri_q1[lane]);
+        a_energy_q2[lane] <= TERM_W'(a_re2_q1[lane]) + TERM_W'(a_im2_q1[lane]);
+        b_re_q2[lane]     <= TERM_W'(b_rr_q1[lane]) + TERM_W'(b_ii_q1[lane]);
+        b_im_q2[lane]     <= TERM_W'(b_ir_q1[lane]) - TERM_W'(b_ri_q1[lane]);
+        b_energy_q2[lane] <= TERM_W'(b_re2_q1[lane]) + TERM_W'(b_im2_q1[lane]);
+      end
+
+      tag_q3   <= tag_q2;
+      slide_q3 <= slide_q2;
+      for (int lane = 0; lane < BUF_LANES; lane++) begin
+        re_q3[lane]     <= DELTA_W'(a_re_q2[lane]) + DELTA_W'(b_re_q2[lane]);
+        im_q3[lane]     <= DELTA_W'(a_im_q2[lane]) + DELTA_W'(b_im_q2[lane]);
+        energy_q3[lane] <= DELTA_W'(a_energy_q2[lane]) + DELTA_W'(b_energy_q2[lane]);
+      end
+
+      // Unit 1 carries the leaving terms while sliding
+      tag_q4 <= tag_q3;
+      if (slide_q3) begin
+        re_q4[0]     <= re_q3[0] - re_q3[1];
+        im_q4[0]     <= im_q3[0] - im_q3[1];
+        energy_q4[0] <= energy_q3[0] - energy_q3[1];
+      end else begin
+        re_q4[0]     <= re_q3[0] + re_q3[1];
+        im_q4[0]     <= im_q3[0] + im_q3[1];
+        energy_q4[0] <= energy_q3[0] + energy_q3[1];
+      end
+      re_q4[1]     <= re_q3[2] + re_q3[3];
+      im_q4[1]     <= im_q3[2] + im_q3[3];
+      energy_q4[1] <= energy_q3[2] + energy_q3[3];
+
+      tag_q5       <= tag_q4;
+      re_q5        <= re_q4[0] + re_q4[1];
+      im_q5        <= im_q4[0] + im_q4[1];
+      energy_q5    <= energy_q4[0] + energy_q4[1];
+    end
+  end
+
+  // Running sums, low half then high half with the carry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_q6        <= '0;
+      low_q6        <= '0;
+      carry_q6      <= '0;
+      high_delta_q6 <= '0;
+      tag_q7        <= '0;
+      low_q7        <= '0;
+      high_q7       <= '0;
+    end else begin
+      tag_q6 <= tag_q5;
+      if (tag_q5.valid) begin
+        for (int sum = 0; sum < 3; sum++) begin
+          logic signed [DELTA_W-1:0] delta;
+          logic        [ ACC_LO_W:0] low_sum;
+          unique case (sum)
+            0: delta = re_q5;
+            1: delta = im_q5;
+            default: delta = energy_q5;
+          endcase
+          low_sum = (tag_q5.clear ? '0 : {1'b0, low_q6[sum]}) + {1'b0, delta[ACC_LO_W-1:0]};
+          low_q6[sum]        <= low_sum[ACC_LO_W-1:0];
+          carry_q6[sum]      <= low_sum[ACC_LO_W];
+          high_delta_q6[sum] <= ACC_HI_W'(delta >>> ACC_LO_W);
+        end
+      end
+
+      tag_q7 <= tag_q6;
+      if (tag_q6.valid) begin
+        for (int sum = 0; sum < 3; sum++) begin
+          low_q7[sum] <= low_q6[sum];
+          high_q7[sum] <= (tag_q6.clear ? '0 : high_q7[sum]) + high_delta_q6[sum] +
+              ACC_HI_W'(carry_q6[sum]);
+        end
+      end
+    end
+  end
+
+  // Shared shift to 18-bit P and R
+  function automatic logic [SHIFT_W-1:0] top_bit(logic [ACC_W-1:0] value);
+    logic [SHIFT_W-1:0] position;
+    position = '0;
+    for (int bit_index = 0; bit_index < ACC_W; bit_index++) begin
+      if (value[bit_index]) begin
+        position = SHIFT_W'(bit_index);
+      end
+    end
+    return position;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_q8          <= '0;
+      re_q8           <= '0;
+      im_q8           <= '0;
+      energy_q8       <= '0;
+      magnitude_q8    <= '0;
+      tag_q9          <= '0;
+      re_q9           <= '0;
+      im_q9           <= '0;
+      energy_q9       <= '0;
+      shift_q9        <= '0;
+      tag_q10         <= '0;
+      re_q10          <= '0;
+      im_q10          <= '0;
+      energy_q10      <= '0;
+      tag_q11         <= '0;
+      re2_q11         <= '0;
+      im2_q11         <= '0;
+      energy2_q11     <= '0;
+      tag_q12         <= '0;
+      numerator_q12   <= '0;
+      denominator_q12 <= '0;
+      tag_q13         <= '0;
+      numerator_q13   <= '0;
+      denominator_q13 <= '0;
+      shift_q13       <= '0;
+      tag_q14         <= '0;
+      numerator_q14   <= '0;
+      denominator_q14 <= '0;
+    end else begin
+      logic signed [  ACC_W-1:0] re;
+      logic signed [  ACC_W-1:0] im;
+      logic signed [  ACC_W-1:0] energy;
+      logic        [SHIFT_W-1:0] top;
+      re     = {high_q7[0], low_q7[0]};
+      im     = {high_q7[1], low_q7[1]};
+      energy = {high_q7[2], low_q7[2]};
+
+      // A negative total energy cannot happen, clamp it all the same
+      tag_q8 <= tag_q7;
+      re_q8 <= re;
+      im_q8 <= im;
+      energy_q8 <= energy[ACC_W-1] ? '0 : energy;
+      magnitude_q8 <= (re ^ {ACC_W{re[ACC_W-1]}}) | (im ^ {ACC_W{im[ACC_W-1]}}) |
+          (energy[ACC_W-1] ? '0 : energy);
+
+      tag_q9 <= tag_q8;
+      re_q9 <= re_q8;
+      im_q9 <= im_q8;
+      energy_q9 <= energy_q8;
+      top = top_bit(magnitude_q8);
+      shift_q9        <= (top > SHIFT_W'(MANT_W - 2)) ? top - SHIFT_W'(MANT_W - 2) : '0;
+
+      tag_q10         <= tag_q9;
+      re_q10          <= MANT_W'(re_q9 >>> shift_q9);
+      im_q10          <= MANT_W'(im_q9 >>> shift_q9);
+      energy_q10      <= MANT_W'(energy_q9 >>> shift_q9);
+
+      tag_q11         <= tag_q10;
+      re2_q11         <= re_q10 * re_q10;
+      im2_q11         <= im_q10 * im_q10;
+      energy2_q11     <= energy_q10 * energy_q10;
+
+      tag_q12         <= tag_q11;
+      numerator_q12   <= RATIO_W'(re2_q11) + RATIO_W'(im2_q11);
+      denominator_q12 <= RATIO_W'(energy2_q11);
+
+      tag_q13         <= tag_q12;
+      numerator_q13   <= numerator_q12;
+      denominator_q13 <= denominator_q12;
+      top = top_bit(ACC_W'(numerator_q12 | denominator_q12));
+      shift_q13       <= (top > SHIFT_W'(MANT_W - 1)) ? top - SHIFT_W'(MANT_W - 1) : '0;
+
+      tag_q14         <= tag_q13;
+      numerator_q14   <= MANT_W'(numerator_q13 >> shift_q13);
+      denominator_q14 <= MANT_W'(denominator_q13 >> shift_q13);
+    end
+  end
+
+  // Peak tracking by cross-multiplication
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_q15         <= '0;
+      numerator_q15   <= '0;
+      denominator_q15 <= '0;
+      candidate_q15   <= '0;
+      best_q15        <= '0;
+      best_q          <= '0;
+      merge_even_q    <= '0;
+      merge_odd_q     <= '0;
+      peak_q          <= '0;
+      threshold_q     <= '0;
+    end else begin
+      tag_q15         <= tag_q14;
+      numerator_q15   <= numerator_q14;
+      denominator_q15 <= denominator_q14;
+      candidate_q15   <= numerator_q14 * best_q[tag_q14.pos[0]].denominator;
+      best_q15        <= best_q[tag_q14.pos[0]].numerator * denominator_q14;
+
+      if (state_q == METRIC_IDLE && start) begin
+        best_q <= '0;
+      end else if (tag_q15.valid && tag_q15.compare) begin
+        if (!best_q[tag_q15.pos[0]].valid || candidate_q15 > best_q15) begin
+          best_q[tag_q15.pos[0]].valid       <= 1'b1;
+          best_q[tag_q15.pos[0]].pos         <= tag_q15.pos;
+          best_q[tag_q15.pos[0]].numerator   <= numerator_q15;
+          best_q[tag_q15.pos[0]].denominator <= denominator_q15;
+        end
+      end
+
+      if (state_q == METRIC_MERGE) begin
+        merge_even_q <= best_q[0].numerator * best_q[1].denominator;
+        merge_odd_q  <= best_q[1].numerator * best_q[0].denominator;
+      end
+
+      // Ties go to the earlier position
+      if (state_q == METRIC_CHOOSE) begin
+        if (!best_q[1].valid) begin
+          peak_q <= best_q[0];
+        end else if (!best_q[0].valid) begin
+          peak_q <= best_q[1];
+        end else if (merge_even_q > merge_odd_q) begin
+          peak_q <= best_q[0];
+        end else if (merge_odd_q > merge_even_q) begin
+          peak_q <= best_q[1];
+        end else begin
+          peak_q <= (best_q[0].pos < best_q[1].pos) ? best_q[0] : best_q[1];
+        end
+      end
+
+      if (state_q == METRIC_THRESHOLD) begin
+        threshold_q <= thr128 * peak_q.denominator;
+      end
+    end
+  end
+
+  assign done = state_q == METRIC_DECIDE;
+  assign found            = peak_q.valid && peak_q.denominator != '0 &&
+      THRESHOLD_W'({peak_q.numerator, 16'h0000}) >= threshold_q;
+  assign low_metric = THRESHOLD_W'({peak_q.numerator, 15'h0000}) < threshold_q;
+  assign peak_pos = peak_q.pos;
+  assign peak_numerator = peak_q.numerator;
+  assign peak_denominator = peak_q.denominator;
+
+endmodule
