@@ -563,7 +563,11 @@ Accuracy against the model
 --------------------------
 
 The reference model (``dv/model``) runs the same algorithm in floating
-point on the same input. The block must agree within these bounds.
+point on the same input. The block must agree within these bounds. A carrier
+whose channel power is below the noise (model reliability under 1.0) is
+checked for its reliability only. Its value is ``Y / H`` with ``H`` close to
+zero, so the smallest rounding difference in ``H`` moves it by any amount,
+often into saturation, and it carries no information for the demapper.
 
 =============================== =====================================================================
 Output                          Bound
@@ -577,7 +581,8 @@ CFO                             within 16 LSB (0.002 subcarrier)
 FRAME ``frac``                  within 4 LSB
 SYMBOL ``phase``                within 64 LSB when both use the same window
 SYMBOL ``frac``                 within 4 LSB when both use the same window
-equalized subcarrier            within 64 LSB RMS over a record and 256 LSB peak, same window
+equalized subcarrier            within 64 LSB RMS over a record and 256 LSB peak, same window,
+                                over the carriers whose model reliability is at least 1.0
 reliability                     within 1/8 of the model's value or 2 LSB
 =============================== =====================================================================
 
