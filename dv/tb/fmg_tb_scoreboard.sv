@@ -1,0 +1,646 @@
+// Record scoreboard against the model's expected records
+module fmg_tb_scoreboard
+  import fmg_pkg::*;
+  import fmg_tb_pkg::*;
+#(
+    parameter int unsigned NUM_STREAMS = 32
+) ();
+
+  localparam real PEAK_MARGIN_MIN = 1.0 / 1024.0;
+  localparam real ARRIVAL_MARGIN_MIN = 1.0 / 256.0;
+  localparam longint unsigned EXTRA_FRAME_REACH = 150_000;
+
+  typedef struct {
+    int unsigned     frame;
+    logic [63:0]     start_time;
+    longint unsigned start_index;
+    int              frac;
+    int              cfo;
+    logic [7:0]      quality;
+    longint unsigned release_cycle;
+    real             peak_margin;
+    real             arrival_margin;
+    bit              settled;
+    int unsigned     first_symbol;
+    int unsigned     num_symbols;
+    int unsigned     cp;
+  } exp_frame_t;
+
+  typedef struct {
+    int unsigned symbol;
+    logic [63:0] start_time;
+    int          frac;
+    int          cfo;
+    int          phase;
+    int unsigned first_carrier;
+    int unsigned num_carriers;
+  } exp_symbol_t;
+
+  typedef struct {
+    int  k;
+    int  re;
+    int  im;
+    real rel;
+  } exp_carrier_t;
+
+  // Cycles in which a stream may lose a frame (reset, restart)
+  typedef struct {
+    longint unsigned from;
+    longint unsigned to;
+  } disturbance_t;
+
+  exp_frame_t      exp_frames                 [NUM_SLOTS] [$];
+  exp_symbol_t     exp_symbols                [NUM_SLOTS] [$];
+  exp_carrier_t    exp_carriers               [NUM_SLOTS] [$];
+  int unsigned     truth_cp                   [NUM_SLOTS] [int unsigned];
+  disturbance_t    disturbances               [NUM_SLOTS] [$];
+
+  // Case cycle zero in testbench cycles
+  longint unsigned case_base = 0;
+
+  // End of the frame an extra FRAME occupies the stream with, in sample positions
+  longint          busy_until                 [NUM_SLOTS];
+
+  // Off for a stream that lost samples, whose log positions are then not its indices
+  bit              check_own_latency          [NUM_SLOTS];
+
+  // Results
+  int unsigned     frames_matched = 0;
+  int unsigned     frames_optional_missed = 0;
+  int unsigned     frames_extra = 0;
+  int unsigned     starts_unbounded = 0;
+  int unsigned     symbols_compared = 0;
+  int unsigned     symbols_other_window = 0;
+  int unsigned     symbols_missing            [NUM_SLOTS];
+  int unsigned     latency_checked = 0;
+  int unsigned     start_error_max = 0;
+  int unsigned     cfo_error_max = 0;
+  real             carrier_rms_max = 0.0;
+
+  initial begin
+    foreach (symbols_missing[s]) symbols_missing[s] = 0;
+    foreach (check_own_latency[s]) check_own_latency[s] = 1'b1;
+    foreach (busy_until[s]) busy_until[s] = -1;
+  end
+
+  // Loading
+
+  function automatic int load_truth(string path);
+    int fd;
+    int code;
+    int unsigned tid;
+    int unsigned frame;
+    longint unsigned start_index;
+    logic [63:0] start_time;
+    int unsigned cp;
+    int unsigned spread;
+    string cfo;
+    string snr;
+    int lines = 0;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) return -1;
+    forever begin
+      code = $fscanf(fd, "%d %d %d %h %d %d %s %s\n", tid, frame, start_index, start_time, cp,
+                     spread, cfo, snr);
+      if (code != 8) break;
+      if (tid < NUM_SLOTS) truth_cp[tid][frame] = cp;
+      lines++;
+    end
+    $fclose(fd);
+    return lines;
+  endfunction
+
+  function automatic int load_expected(string path);
+    int fd;
+    int code;
+    string line;
+    string kind;
+    int unsigned tid;
+    int unsigned number;
+    int unsigned frame;
+    logic [63:0] stamp;
+    longint unsigned index;
+    real frac;
+    real cfo;
+    real phase;
+    int unsigned quality;
+    longint unsigned release_cycle;
+    real peak_margin;
+    real arrival_margin;
+    int unsigned settled;
+    int k;
+    real re;
+    real im;
+    real rel;
+    int lines = 0;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) return -1;
+    forever begin
+      if ($fgets(line, fd) == 0) break;
+      code = $sscanf(line, "%s", kind);
+      if (code != 1) continue;
+      lines++;
+      if (kind == "FRAME") begin
+        automatic exp_frame_t f;
+        code = $sscanf(
+            line,
+            "FRAME %d %d %h %d %e %e %d %d %e %e %d",
+            tid,
+            number,
+            stamp,
+            index,
+            frac,
+            cfo,
+            quality,
+            release_cycle,
+            peak_margin,
+            arrival_margin,
+            settled
+        );
+        if (code != 11 || tid >= NUM_SLOTS) begin
+          error($sformatf("bad FRAME line in %s: %s", path, line));
+          continue;
+        end
+        f.frame = number;
+        f.start_time = stamp;
+        f.start_index = index;
+        f.frac = real_to_lsb(frac, 128.0);
+        f.cfo = real_to_lsb(cfo, 8192.0);
+        f.quality = 8'(quality);
+        f.release_cycle = release_cycle;
+        f.peak_margin = peak_margin;
+        f.arrival_margin = arrival_margin;
+        f.settled = settled != 0;
+        f.first_symbol = exp_symbols[tid].size();
+        f.num_symbols = 0;
+        f.cp = truth_cp[tid].exists(number) ? truth_cp[tid][number] : 0;
+        exp_frames[tid].push_back(f);
+      end else if (kind == "SYMBOL") begin
+        automatic exp_symbol_t y;
+        code = $sscanf(
+            line,
+            "SYMBOL %d %d %h %d %e %e %e %d",
+            tid,
+            number,
+            stamp,
+            index,
+            frac,
+            cfo,
+            phase,
+            frame
+        );
+        if (code != 8 || tid >= NUM_SLOTS || exp_frames[tid].size() == 0 ||
+            exp_frames[tid][$].frame != frame) begin
+          error($sformatf("bad SYMBOL line in %s: %s", path, line));
+          continue;
+        end
+        y.symbol = number;
+        y.start_time = stamp;
+        y.frac = real_to_lsb(frac, 128.0);
+        y.cfo = real_to_lsb(cfo, 8192.0);
+        y.phase = real_to_lsb(phase, 32768.0 / PI);
+        y.first_carrier = exp_carriers[tid].size();
+        y.num_carriers = 0;
+        exp_symbols[tid].push_back(y);
+        exp_frames[tid][$].num_symbols++;
+      end else if (kind == "SC") begin
+        automatic exp_carrier_t c;
+        code = $sscanf(line, "SC %d %d %d %e %e %e", tid, number, k, re, im, rel);
+        if (code != 6 || tid >= NUM_SLOTS || exp_symbols[tid].size() == 0) begin
+          error($sformatf("bad SC line in %s: %s", path, line));
+          continue;
+        end
+        c.k   = k;
+        c.re  = real_to_lsb(re, 8192.0);
+        c.im  = real_to_lsb(im, 8192.0);
+        c.rel = rel * 16.0;
+        exp_carriers[tid].push_back(c);
+        exp_symbols[tid][$].num_carriers++;
+      end else begin
+        error($sformatf("unknown line in %s: %s", path, line));
+      end
+    end
+    $fclose(fd);
+    return lines;
+  endfunction
+
+  function automatic void add_disturbance(int unsigned stream, longint unsigned from,
+                                          longint unsigned to);
+    disturbance_t d;
+    d.from = from;
+    d.to   = to;
+    disturbances[stream].push_back(d);
+  endfunction
+
+  function automatic int unsigned expected_frames(int unsigned stream);
+    return exp_frames[stream].size();
+  endfunction
+
+  // Helpers
+
+  function automatic longint unsigned abs_diff(longint a, longint b);
+    return a > b ? a - b : b - a;
+  endfunction
+
+  // A frame is optional when a disturbance falls between its first sample and its last record
+  function automatic bit frame_optional(int unsigned stream, exp_frame_t f, int unsigned symbols,
+                                        longint unsigned drain);
+    longint position = position_of_time(stream, f.start_time);
+    longint last;
+    longint unsigned first_cycle;
+    longint unsigned last_cycle;
+
+    if (!f.settled || position < 0) return 1'b1;
+    if (disturbances[stream].size() == 0) return 1'b0;
+    last = position + longint'((symbols + 2) * (SYMBOL_LENGTH + f.cp) + f.cp);
+    first_cycle = sent_cycle[stream][position];
+    if (last >= longint'(sent_cycle[stream].size())) last_cycle = sent_cycle[stream][$] + drain;
+    else last_cycle = sent_cycle[stream][last] + drain;
+    foreach (disturbances[stream][i])
+    if (disturbances[stream][i].from <= last_cycle && disturbances[stream][i].to >= first_cycle)
+      return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A frame the model does not know may be found on what follows a disturbance,
+  // such as the symbols of a frame whose preamble went by during a reset
+  function automatic bit after_disturbance(int unsigned stream, longint position);
+    if (position < 0 || position >= longint'(sent_cycle[stream].size())) return 1'b0;
+    foreach (disturbances[stream][i])
+    if (sent_cycle[stream][position] + EXTRA_FRAME_REACH >= disturbances[stream][i].from &&
+          sent_cycle[stream][position] <= disturbances[stream][i].to + EXTRA_FRAME_REACH)
+      return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Skips a FRAME the model does not know, with its SYMBOL records
+  function automatic int unsigned skip_unexpected(int unsigned stream, int unsigned got,
+                                                  int unsigned symbols);
+    longint position = position_of_time(stream, frame_of(out_records[stream][got]).start_time);
+    if (after_disturbance(stream, position)) begin
+      frames_extra++;
+      busy_until[stream] = position + (symbols + 3) * (SYMBOL_LENGTH + CP_MAX);
+
+      // The stream searches again inside whatever follows, so the reach extends
+      if (busy_until[stream] < longint'(sent_cycle[stream].size()))
+        add_disturbance(stream, sent_cycle[stream][position],
+                        sent_cycle[stream][busy_until[stream]]);
+      $display("INFO: stream %0d FRAME at sample %0d follows a reset or restart", stream, position);
+    end else begin
+      error($sformatf("stream %0d: FRAME at sample %0d not expected", stream, position));
+    end
+    got++;
+    while (got < out_records[stream].size() && out_records[stream][got].kind != REC_FRAME) got++;
+    return got;
+  endfunction
+
+  // FRAME records of a stream since the last global reset before a record
+  function automatic int unsigned frames_before(int unsigned stream, int unsigned record);
+    int unsigned from = 0;
+    int unsigned count = 0;
+    foreach (reset_marks[stream][i])
+    if (reset_marks[stream][i] <= record) from = reset_marks[stream][i];
+    for (int unsigned i = from; i < record; i++) begin
+      if (out_records[stream][i].kind == REC_FRAME) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic frame_header_t frame_of(out_record_t record);
+    return frame_header_t'(record.header);
+  endfunction
+
+  function automatic symbol_header_t symbol_of(out_record_t record);
+    return symbol_header_t'(record.header);
+  endfunction
+
+  // Data beats of one SYMBOL record against the model
+  function automatic void check_carriers(int unsigned stream, int unsigned record, exp_symbol_t y,
+                                         string tag);
+    int unsigned base = out_records[stream][record].data_base;
+    real sum_squares = 0.0;
+    real peak = 0.0;
+    real rms;
+    int unsigned rel_failures = 0;
+    int unsigned counted = 0;
+    int worst = 0;
+    real worst_error = -1.0;
+
+    if (y.num_carriers != NUM_USED) begin
+      error($sformatf("%s: model gives %0d subcarriers", tag, y.num_carriers));
+      return;
+    end
+    for (int unsigned n = 0; n < NUM_USED; n++) begin
+      automatic data_beat_t beat = data_beat_t'(out_data[stream][base+n/2]);
+      automatic carrier_out_t c = (n % 2 == 0) ? beat.lower : beat.upper;
+      automatic exp_carrier_t e = exp_carriers[stream][y.first_carrier+n];
+      automatic int expected_k = n < NUM_USED / 2 ? int'(n) - 100 : int'(n) - 99;
+      automatic real error_re = real'(int'(c.value.re) - e.re);
+      automatic real error_im = real'(int'(c.value.im) - e.im);
+      automatic real rel_expected = e.rel > 65535.0 ? 65535.0 : e.rel;
+      automatic real rel_allowed = rel_expected * REL_RATIO_BOUND;
+
+      if (int'(c.carrier) != expected_k || e.k != expected_k)
+        error($sformatf(
+              "%s: entry %0d carries subcarrier %0d (model %0d), expected %0d",
+              tag,
+              n,
+              int'(c.carrier),
+              e.k,
+              expected_k
+              ));
+      if (c.reserved != '0)
+        error($sformatf("%s: subcarrier %0d reserved bits %h", tag, expected_k, int'(c.reserved)));
+      // Values are bounded only where the channel is above the noise
+      if (e.rel >= RELIABILITY_VALUE_MIN) begin
+        counted++;
+        sum_squares += error_re * error_re + error_im * error_im;
+        if (error_re * error_re + error_im * error_im > worst_error) begin
+          worst_error = error_re * error_re + error_im * error_im;
+          worst = n;
+        end
+        if (abs_real(error_re) > peak) peak = abs_real(error_re);
+        if (abs_real(error_im) > peak) peak = abs_real(error_im);
+      end
+      if (rel_allowed < REL_LSB_BOUND) rel_allowed = REL_LSB_BOUND;
+      if (abs_real(real'(c.reliability) - rel_expected) > rel_allowed) begin
+        if (rel_failures == 0)
+          error($sformatf(
+                "%s: subcarrier %0d reliability %0d, model %0.1f",
+                tag,
+                expected_k,
+                int'(c.reliability),
+                rel_expected
+                ));
+        rel_failures++;
+      end
+    end
+    rms = counted == 0 ? 0.0 : $sqrt(sum_squares / real'(2 * counted));
+    if (rms > carrier_rms_max) carrier_rms_max = rms;
+    if ((rms > CARRIER_RMS_BOUND || peak > CARRIER_PEAK_BOUND) && $test$plusargs("dump_carriers"))
+      for (int unsigned n = 0; n < NUM_USED; n++) begin
+        automatic data_beat_t   beat = data_beat_t'(out_data[stream][base+n/2]);
+        automatic carrier_out_t c = (n % 2 == 0) ? beat.lower : beat.upper;
+        automatic exp_carrier_t e = exp_carriers[stream][y.first_carrier+n];
+        $display("CARRIER %s k %0d got %0d %0d rel %0d model %0d %0d rel %0.1f", tag, e.k,
+                 int'(c.value.re), int'(c.value.im), int'(c.reliability), e.re, e.im, e.rel);
+      end
+    if (rms > CARRIER_RMS_BOUND || peak > CARRIER_PEAK_BOUND) begin
+      automatic data_beat_t   beat = data_beat_t'(out_data[stream][base+worst/2]);
+      automatic carrier_out_t c = (worst % 2 == 0) ? beat.lower : beat.upper;
+      automatic exp_carrier_t e = exp_carriers[stream][y.first_carrier+worst];
+      error($sformatf(
+            "%s: subcarrier error %0.1f LSB RMS, %0.1f LSB peak (k %0d: %0d, %0d, model %0d, %0d)",
+            tag,
+            rms,
+            peak,
+            e.k,
+            int'(c.value.re),
+            int'(c.value.im),
+            e.re,
+            e.im
+            ));
+    end
+  endfunction
+
+  // FRAME header against the model, and its latency
+  function automatic void check_frame_header(int unsigned stream, int unsigned got, exp_frame_t f,
+                                             bit optional, string tag);
+    out_record_t record = out_records[stream][got];
+    frame_header_t header = frame_of(record);
+    longint position = position_of_time(stream, header.start_time);
+    longint model_position = position_of_time(stream, f.start_time);
+    longint unsigned cfo_error = abs_diff(header.cfo, f.cfo);
+    quality_t model_quality = quality_t'(f.quality);
+    longint unsigned release_cycle = 0;
+
+    frames_matched++;
+    if (abs_diff(position, model_position) > start_error_max)
+      start_error_max = abs_diff(position, model_position);
+    if (f.peak_margin <= PEAK_MARGIN_MIN || f.arrival_margin <= ARRIVAL_MARGIN_MIN)
+      starts_unbounded++;
+    else if (abs_diff(position, model_position) > START_BOUND)
+      error($sformatf("%s: start at sample %0d, model %0d", tag, position, model_position));
+
+    if (cfo_error > cfo_error_max) cfo_error_max = cfo_error;
+    if (cfo_error > CFO_BOUND)
+      error($sformatf("%s: cfo %0d, model %0d", tag, int'(header.cfo), f.cfo));
+    if (position == model_position && abs_diff(header.frac, f.frac) > FRAC_BOUND)
+      error($sformatf("%s: frac %0d, model %0d", tag, int'(header.frac), f.frac));
+
+    if (header.quality.far_path) error($sformatf("%s: far set", tag));
+    if (header.quality.late) error($sformatf("%s: late set", tag));
+    if (position == model_position && header.quality.low_metric != model_quality.low_metric)
+      error($sformatf(
+            "%s: low %0d, model %0d", tag, int'(header.quality.low_metric), model_quality.low_metric
+            ));
+    if (position == model_position && abs_diff(header.quality.metric, model_quality.metric) > 1)
+      error($sformatf(
+            "%s: metric %0d, model %0d", tag, int'(header.quality.metric), model_quality.metric));
+    if (header.frame_count != FRAME_COUNT_W'(frames_before(stream, got)))
+      error($sformatf(
+            "%s: frame count %0d, expected %0d",
+            tag,
+            int'(header.frame_count),
+            frames_before(
+                stream, got
+            )
+            ));
+    if (header.reserved != '0) error($sformatf("%s: reserved bits %h", tag, int'(header.reserved)));
+
+    // Release cycle from the model, or from the decided last section-B sample
+    if (position == model_position) begin
+      release_cycle = case_base + f.release_cycle;
+    end
+    if (position >= 0 && f.cp != 0) begin
+      automatic longint last_b = position + 511 + 2 * longint'(f.cp);
+      if (last_b < longint'(sent_cycle[stream].size())) begin
+        if (!optional && header.epoch != epoch_at(stream, sent_cycle[stream][last_b]))
+          error($sformatf(
+                "%s: epoch %0d, expected %0d",
+                tag,
+                int'(header.epoch),
+                epoch_at(
+                    stream, sent_cycle[stream][last_b]
+                )
+                ));
+        if (check_own_latency[stream]) begin
+          automatic longint unsigned own = sent_cycle[stream][last_b] + DECISION_LATENCY;
+          if (release_cycle != 0 && own != release_cycle)
+            error($sformatf(
+                  "%s: last section-B sample arrived in cycle %0d, model release %0d",
+                  tag,
+                  sent_cycle[stream][last_b],
+                  release_cycle
+                  ));
+          release_cycle = own;
+        end
+      end
+    end
+    if (release_cycle != 0) begin
+      if (record.first_valid < release_cycle)
+        error($sformatf(
+              "%s: FRAME valid in cycle %0d, %0d cycles before its release",
+              tag,
+              record.first_valid,
+              release_cycle - record.first_valid
+              ));
+      else if (record.last_ready_low < longint'(release_cycle) - longint'(HEADER_DRAIN)) begin
+        latency_checked++;
+        if (record.first_valid != release_cycle)
+          error($sformatf(
+                "%s: FRAME valid in cycle %0d, due in %0d", tag, record.first_valid, release_cycle
+                ));
+      end
+    end
+  endfunction
+
+  // SYMBOL records between a FRAME and the next one
+  function automatic void check_symbols(int unsigned stream, int unsigned got, exp_frame_t f,
+                                        bit optional, string tag);
+    frame_header_t header = frame_of(out_records[stream][got]);
+    longint start_shift = position_of_time(
+        stream, header.start_time
+    ) - position_of_time(
+        stream, f.start_time
+    );
+    int unsigned last_symbol = 0;
+    bit first = 1'b1;
+
+    for (int unsigned i = got + 1; i < out_records[stream].size(); i++) begin
+      automatic out_record_t record = out_records[stream][i];
+      automatic symbol_header_t symbol;
+      automatic string symbol_tag;
+      automatic int found = -1;
+      automatic exp_symbol_t y;
+      automatic longint window;
+      automatic longint model_window;
+
+      if (record.kind == REC_FRAME) break;
+      symbol = symbol_of(record);
+      symbol_tag = $sformatf("%s symbol %0d", tag, int'(symbol.symbol));
+      if (symbol.frame_count != header.frame_count)
+        error($sformatf(
+              "%s: frame count %0d, FRAME has %0d",
+              symbol_tag,
+              int'(symbol.frame_count),
+              int'(header.frame_count)
+              ));
+      if (symbol.cfo != header.cfo)
+        error($sformatf("%s: cfo %0d, FRAME has %0d", symbol_tag, int'(symbol.cfo), int'(header.cfo)
+              ));
+      if (!first && symbol.symbol <= last_symbol)
+        error($sformatf("%s: after symbol %0d", symbol_tag, last_symbol));
+      first = 1'b0;
+      last_symbol = symbol.symbol;
+
+      if (data_count(stream, i) != DATA_BEATS) begin
+        if (!optional) error($sformatf("%s: %0d data beats", symbol_tag, data_count(stream, i)));
+        continue;
+      end
+      for (int unsigned j = 0; j < f.num_symbols; j++) begin
+        if (exp_symbols[stream][f.first_symbol+j].symbol == symbol.symbol) found = j;
+      end
+      if (found < 0) begin
+        error($sformatf("%s: not expected by the model", symbol_tag));
+        continue;
+      end
+
+      y = exp_symbols[stream][f.first_symbol+found];
+      window = position_of_time(stream, symbol.start_time);
+      model_window = position_of_time(stream, y.start_time);
+      if (window < 0) begin
+        error($sformatf("%s: window time %h was never sent", symbol_tag, symbol.start_time));
+      end else if (window == model_window) begin
+        symbols_compared++;
+        if (abs_diff(symbol.frac, y.frac) > FRAC_BOUND)
+          error($sformatf("%s: frac %0d, model %0d", symbol_tag, int'(symbol.frac), y.frac));
+        if (angle_distance(symbol.common_phase, 16'(y.phase)) > PHASE_BOUND)
+          error($sformatf("%s: phase %0d, model %0d", symbol_tag, int'(symbol.common_phase), y.phase
+                ));
+        check_carriers(stream, i, y, symbol_tag);
+      end else if (abs_diff(window, model_window) <= 1 + abs_diff(start_shift, 0)) begin
+        symbols_other_window++;
+      end else begin
+        error($sformatf("%s: window at sample %0d, model %0d", symbol_tag, window, model_window));
+      end
+    end
+  endfunction
+
+  // Every record of a stream against the model, in order
+  function automatic void check_stream(int unsigned stream, int unsigned symbols,
+                                       longint unsigned drain);
+    int unsigned got = 0;
+
+    foreach (exp_frames[stream][n]) begin
+      automatic exp_frame_t f = exp_frames[stream][n];
+      automatic bit optional;
+      automatic longint model_position = position_of_time(stream, f.start_time);
+      automatic string tag = $sformatf("stream %0d frame %0d", stream, f.frame);
+      automatic bit matched = 1'b0;
+
+      // Records that belong to no expected frame come first
+      while (got < out_records[stream].size() && !matched) begin
+        automatic out_record_t record = out_records[stream][got];
+        automatic longint position;
+        if (record.kind != REC_FRAME) begin
+          error($sformatf("stream %0d: SYMBOL record %0d follows no expected FRAME", stream, got));
+          got++;
+          continue;
+        end
+        position = position_of_time(stream, frame_of(record).start_time);
+        if (position < 0) begin
+          error(
+              $sformatf(
+              "stream %0d: FRAME start time %h was never sent", stream, frame_of(record).start_time
+              ));
+          got++;
+        end else if (abs_diff(position, model_position) <= SYMBOL_LENGTH / 2) begin
+          matched = 1'b1;
+        end else if (position < model_position) begin
+          got = skip_unexpected(stream, got, symbols);
+        end else begin
+          break;
+        end
+      end
+
+      // A frame the stream was too busy to see after an extra one is optional
+      optional = frame_optional(stream, f, symbols, drain) || model_position < busy_until[stream];
+
+      if (matched) begin
+        check_frame_header(stream, got, f, optional, tag);
+        check_symbols(stream, got, f, optional, tag);
+        for (int unsigned j = 0; j < f.num_symbols; j++) begin
+          automatic bit seen = 1'b0;
+          for (int unsigned i = got + 1; i < out_records[stream].size(); i++) begin
+            if (out_records[stream][i].kind == REC_FRAME) break;
+            seen |= symbol_of(
+                out_records[stream][i]
+            ).symbol == exp_symbols[stream][f.first_symbol+j].symbol;
+          end
+          if (!seen && !optional) symbols_missing[stream]++;
+        end
+        got++;
+        while (got < out_records[stream].size() && out_records[stream][got].kind != REC_FRAME) begin
+          got++;
+        end
+      end else if (optional) begin
+        frames_optional_missed++;
+      end else begin
+        error($sformatf("%s at sample %0d missing", tag, model_position));
+      end
+    end
+
+    while (got < out_records[stream].size()) begin
+      if (out_records[stream][got].kind == REC_FRAME) begin
+        got = skip_unexpected(stream, got, symbols);
+      end else begin
+        error($sformatf("stream %0d: SYMBOL record %0d follows no expected FRAME", stream, got));
+        got++;
+      end
+    end
+  endfunction
+
+endmodule

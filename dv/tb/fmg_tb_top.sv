@@ -1,0 +1,699 @@
+// Top-level testbench of fmg_ofdmrx
+`timescale 1ps / 1ps
+
+module fmg_tb_top
+  import fmg_pkg::*;
+  import fmg_tb_pkg::*;
+#(
+    parameter int unsigned NUM_STREAMS = 1,
+    parameter int unsigned SAMPLE_W = 16
+);
+
+  // A failing run leaves through libc to give the runner a non-zero status,
+  // because $fatal would print lines of its own after the FAIL line.
+  import "DPI-C" function void exit(input int status);
+
+  localparam int unsigned APB_ADDR_W = 16;
+  localparam longint unsigned CLK_HALF = 1176;
+  localparam int unsigned RESET_CYCLES = 8;
+  localparam longint unsigned DRAIN_CYCLES = 60000;
+  localparam int unsigned BUILD_TIMEOUT = 20000;
+
+  logic                             clk = 1'b0;
+  logic                             rst_n = 1'b1;
+  longint unsigned                  cycle = 0;
+
+  logic                             s_axis_tvalid;
+  logic            [          31:0] s_axis_tdata;
+  logic            [  STREAM_W-1:0] s_axis_tid;
+  logic            [    TIME_W-1:0] s_axis_tuser;
+  logic                             m_axis_tvalid;
+  logic                             m_axis_tready;
+  logic            [OUT_DATA_W-1:0] m_axis_tdata;
+  logic            [  STREAM_W-1:0] m_axis_tid;
+  record_e                          m_axis_tuser;
+  logic                             m_axis_tlast;
+  logic            [APB_ADDR_W-1:0] paddr;
+  logic                             psel;
+  logic                             penable;
+  logic                             pwrite;
+  logic            [          31:0] pwdata;
+  logic            [           3:0] pstrb;
+  logic            [           2:0] pprot;
+  logic            [          31:0] prdata;
+  logic                             pready;
+  logic                             pslverr;
+  logic                             irq;
+
+  always #(CLK_HALF) clk = ~clk;
+
+  // Power-up reset is a falling edge before the first clock edge, as the
+  // asynchronous reset of every flop would act on the level in silicon
+  initial #(CLK_HALF / 4) rst_n = 1'b0;
+
+  always_ff @(posedge clk) cycle <= cycle + 1;
+
+  // Design and models
+
+  fmg_ofdmrx #(
+      .NUM_STREAMS(NUM_STREAMS),
+      .SAMPLE_W(SAMPLE_W),
+      .APB_ADDR_W(APB_ADDR_W)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tdata(s_axis_tdata),
+      .s_axis_tid(s_axis_tid),
+      .s_axis_tuser(s_axis_tuser),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata(m_axis_tdata),
+      .m_axis_tid(m_axis_tid),
+      .m_axis_tuser(m_axis_tuser),
+      .m_axis_tlast(m_axis_tlast),
+      .paddr(paddr),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .irq(irq)
+  );
+
+  fmg_tb_channelizer u_channelizer (
+      .clk(clk),
+      .cycle(cycle),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tdata(s_axis_tdata),
+      .s_axis_tid(s_axis_tid),
+      .s_axis_tuser(s_axis_tuser)
+  );
+
+  fmg_tb_apb_master #(
+      .ADDR_W(APB_ADDR_W)
+  ) u_apb (
+      .clk(clk),
+      .paddr(paddr),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr)
+  );
+
+  fmg_tb_demapper #(
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_demapper (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cycle(cycle),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata(m_axis_tdata),
+      .m_axis_tid(m_axis_tid),
+      .m_axis_tuser(m_axis_tuser),
+      .m_axis_tlast(m_axis_tlast)
+  );
+
+  fmg_tb_scoreboard #(.NUM_STREAMS(NUM_STREAMS)) u_scoreboard ();
+
+  // Test state
+
+  string                         test_name = "fmg_tb_top";
+  string                         case_path = "";
+  longint unsigned               watchdog_limit = 4_000_000;
+  longint unsigned               release_cycle = 0;
+  longint unsigned               accept_from = 0;
+  longint unsigned               traffic_base = 0;
+  bit                            in_reset = 1'b1;
+  bit                            ready_always = 1'b1;
+  bit                            disturbed = 1'b0;
+
+  // Case settings
+  longint unsigned               cfg_value                  [string];
+  logic            [       31:0] table_word                 [    FFT_N];
+  bit                            stream_used                [NUM_SLOTS];
+  logic            [EPOCH_W-1:0] epoch                      [NUM_SLOTS];
+  logic            [       31:0] enable_mask = '0;
+  logic            [       31:0] disable_mask = '0;
+
+  // Ending
+
+  function automatic void finish_test();
+    $display("INFO: %0d cycles simulated", cycle);
+    $finish;
+  endfunction
+
+  // The verdict is the last line, after the simulator's own $finish message
+  final begin
+    if (error_count == 0) begin
+      $display("PASS: %s", test_name);
+    end else begin
+      if (error_count > 1)
+        $display("FAIL: %s %s (and %0d more errors)", test_name, first_error, error_count - 1);
+      else $display("FAIL: %s %s", test_name, first_error);
+      $fflush();
+      exit(1);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cycle >= watchdog_limit) begin
+      error($sformatf("watchdog expired in cycle %0d", cycle));
+      finish_test();
+    end
+  end
+
+  // Port behaviour in reset and for the release cycles
+  always @(negedge clk) begin
+    if (in_reset || cycle < accept_from) begin
+      if (pready !== 1'b0) error("pready not low in reset");
+      if (irq !== 1'b0) error("irq not low in reset");
+      if (m_axis_tvalid !== 1'b0) error("m_axis_tvalid not low in reset");
+    end else if ($isunknown({pready, irq, m_axis_tvalid})) begin
+      error("pready, irq or m_axis_tvalid unknown");
+    end
+  end
+
+  // Case files
+
+  function automatic string cfg_key(string key, int tid);
+    return $sformatf("%s/%0d", key, tid);
+  endfunction
+
+  function automatic longint unsigned setting(string key, int tid, longint unsigned fallback);
+    string name = cfg_key(key, tid);
+    return cfg_value.exists(name) ? cfg_value[name] : fallback;
+  endfunction
+
+  function automatic bit has_setting(string key, int tid);
+    return cfg_value.exists(cfg_key(key, tid));
+  endfunction
+
+  function automatic bit load_cfg(string path);
+    int fd;
+    int code;
+    string key;
+    int tid;
+    logic [63:0] value;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) return 1'b0;
+    forever begin
+      code = $fscanf(fd, "%s %d %h\n", key, tid, value);
+      if (code != 3) break;
+      cfg_value[cfg_key(key, tid)] = value;
+    end
+    $fclose(fd);
+    return 1'b1;
+  endfunction
+
+  function automatic bit load_table(string path);
+    int fd;
+    int code;
+    logic [31:0] word;
+    int unsigned count = 0;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) return 1'b0;
+    while (count < FFT_N) begin
+      code = $fscanf(fd, "%h\n", word);
+      if (code != 1) break;
+      table_word[count] = word;
+      count++;
+    end
+    $fclose(fd);
+    return count == FFT_N;
+  endfunction
+
+  function automatic void load_case();
+    int count;
+
+    if (!load_cfg({case_path, ".cfg"})) error($sformatf("cannot read %s.cfg", case_path));
+    if (!load_table({case_path, ".table"})) error($sformatf("cannot read %s.table", case_path));
+    if (u_scoreboard.load_truth({case_path, ".truth"}) < 0)
+      error($sformatf("cannot read %s.truth", case_path));
+    if (u_scoreboard.load_expected({case_path, ".exp"}) < 0)
+      error($sformatf("cannot read %s.exp", case_path));
+    count = u_channelizer.load({case_path, ".beats"});
+    if (count <= 0) error($sformatf("cannot read %s.beats", case_path));
+    else if (longint'(count) != longint'(setting("num_beats", -1, count)))
+      error($sformatf(
+            "%s.beats has %0d lines, cfg says %0d", case_path, count, setting("num_beats", -1, 0)));
+    if (setting("sample_w", -1, SAMPLE_W) != SAMPLE_W)
+      error($sformatf("case is for SAMPLE_W %0d", setting("sample_w", -1, 0)));
+
+    if (!$value$plusargs("disable=%h", disable_mask)) disable_mask = '0;
+    foreach (stream_used[s])
+    stream_used[s] = s < NUM_STREAMS && setting("enable", s, 0) != 0 && !disable_mask[s];
+  endfunction
+
+  // Register access
+
+  // Called on a clock edge, with low_cycles of at least one
+  task automatic reset_block(input int unsigned low_cycles);
+    // Assert in mid-cycle to exercise the asynchronous path
+    #(CLK_HALF / 2);
+    rst_n = 1'b0;
+    in_reset = 1'b1;
+    foreach (reset_marks[s]) reset_marks[s].push_back(out_records[s].size());
+    foreach (epoch[s]) begin
+      epoch[s] = '0;
+      log_epoch(s, cycle, '0);
+    end
+    enable_mask = '0;
+    repeat (low_cycles) @(posedge clk);
+
+    rst_n <= 1'b1;
+    release_cycle = cycle + 1;
+    accept_from = release_cycle + RESET_RELEASE_CYCLES;
+    in_reset = 1'b0;
+
+    // Setup phase in the first cycle the block takes accesses
+    repeat (RESET_RELEASE_CYCLES - 1) @(posedge clk);
+    u_apb.apb_expect(REG_ID, ID_VALUE);
+  endtask
+
+  task automatic write_enable(input logic [31:0] mask);
+    u_apb.apb_write(REG_ENABLE, mask);
+    foreach (epoch[s]) begin
+      if (s < NUM_STREAMS && mask[s] != enable_mask[s]) begin
+        epoch[s] = epoch[s] + 1'b1;
+        log_epoch(s, cycle + NUM_SLOTS, epoch[s]);
+      end
+    end
+    enable_mask = mask;
+  endtask
+
+  task automatic restart_stream(input int unsigned stream);
+    u_apb.apb_write(REG_RESTART, 32'(1) << stream);
+    epoch[stream] = epoch[stream] + 1'b1;
+    log_epoch(stream, cycle + NUM_SLOTS, epoch[stream]);
+  endtask
+
+  task automatic check_identity();
+    logic [31:0] expected = '0;
+    expected[5:0]   = 6'(NUM_STREAMS);
+    expected[12:8]  = 5'(SAMPLE_W);
+    expected[31:16] = 16'(PARAMS_LATENCY);
+    u_apb.apb_expect(REG_PARAMS, expected);
+    u_apb.apb_expect(REG_STATUS, 32'h0, 32'h6);
+    u_apb.apb_expect(REG_ENABLE, '0);
+    u_apb.apb_expect(REG_IRQ_STATUS, '0);
+    u_apb.apb_expect(stream_addr(0, STREAM_CONFIG), CONFIG_RESET);
+    u_apb.apb_expect(stream_addr(0, STREAM_THRESHOLD), THRESHOLD_RESET);
+    u_apb.apb_expect(stream_addr(0, STREAM_PLACEMENT), PLACEMENT_RESET);
+    u_apb.apb_expect(counter_addr(0, CNT_ACCEPTED), '0);
+  endtask
+
+  task automatic build_reference();
+    logic [31:0] status;
+    int unsigned polls = 0;
+
+    foreach (table_word[b]) u_apb.apb_write(REG_TABLE + 16'(4 * b), table_word[b]);
+    u_apb.apb_write(REG_CONTROL, 32'h1);
+    do begin
+      u_apb.apb_read(REG_STATUS, status);
+      polls++;
+    end while ((!status[STATUS_REF_READY] || status[STATUS_BUILD_PENDING]) &&
+               polls < BUILD_TIMEOUT / 3);
+    if (!status[STATUS_REF_READY] || status[STATUS_BUILD_PENDING])
+      error($sformatf("BUILD not done, STATUS %h", status));
+  endtask
+
+  task automatic configure_streams();
+    logic [31:0] mask = '0;
+    for (int unsigned s = 0; s < NUM_STREAMS; s++) begin
+      if (!stream_used[s]) continue;
+      u_apb.apb_write(stream_addr(s, STREAM_CONFIG), 32'(setting("config", s, CONFIG_RESET)));
+      u_apb.apb_write(stream_addr(s, STREAM_THRESHOLD), 32'(setting("threshold", s, THRESHOLD_RESET
+                      )));
+      u_apb.apb_write(stream_addr(s, STREAM_PLACEMENT), 32'(setting("placement", s, PLACEMENT_RESET
+                      )));
+      mask[s] = 1'b1;
+    end
+    u_apb.apb_write(REG_IRQ_ENABLE, IRQ_FRAME_FOUND);
+    write_enable(mask);
+  endtask
+
+  // Accesses the block must refuse with pslverr and no effect
+  task automatic check_refusals();
+    u_apb.apb_expect_error(REG_TABLE, 1'b1, ~table_word[0]);
+    u_apb.apb_expect(REG_TABLE, table_word[0]);
+    u_apb.apb_expect_error(REG_CONTROL, 1'b1, 32'h1);
+    u_apb.apb_expect_error(REG_ID, 1'b1, 32'h0);
+    u_apb.apb_expect_error(16'h0FFC, 1'b0);
+    if (NUM_STREAMS < NUM_SLOTS)
+      u_apb.apb_expect_error(stream_addr(NUM_STREAMS, STREAM_CONFIG), 1'b0);
+    u_apb.apb_expect(REG_STATUS, 32'(1) << STATUS_REF_READY, 32'h7);
+  endtask
+
+  // Returns on the edge that starts the given cycle
+  task automatic wait_cycle(input longint unsigned target);
+    while (cycle + 1 < target) @(posedge clk);
+  endtask
+
+  // Mid-traffic reset
+
+  task automatic reset_in_traffic();
+    longint unsigned from = cycle;
+    logic [31:0] word;
+
+    reset_block(RESET_CYCLES);
+    disturbed = 1'b1;
+
+    // The table survives the reset
+    for (int unsigned b = 0; b < FFT_N; b += 37) begin
+      u_apb.apb_read(REG_TABLE + 16'(4 * b), word);
+      if (word !== table_word[b])
+        error($sformatf("TABLE[%0d] reads %h after reset, written %h", b, word, table_word[b]));
+    end
+    build_reference();
+    configure_streams();
+    for (int unsigned s = 0; s < NUM_STREAMS; s++)
+      u_scoreboard.add_disturbance(s, from, cycle + NUM_SLOTS);
+    $display("INFO: reset in cycle %0d, streams enabled again in cycle %0d", from, cycle);
+  endtask
+
+  // Case beat of a stream's sample by its input time, or -1
+  function automatic longint beat_of_time(int unsigned stream, logic [TIME_W-1:0] stamp);
+    foreach (u_channelizer.beat_tid[k])
+    if (u_channelizer.beat_tid[k] == stream && u_channelizer.beat_time[k] == stamp)
+      return longint'(k);
+    return -1;
+  endfunction
+
+  function automatic longint previous_beat(int unsigned stream, longint beat);
+    for (longint k = beat - 1; k >= 0; k--) if (u_channelizer.beat_tid[k] == stream) return k;
+    return -1;
+  endfunction
+
+  // Ahead of the second frame of the first stream in use, else ahead of its first
+  function automatic longint unsigned default_reset_cycle();
+    int unsigned stream = 0;
+    int unsigned frame;
+    longint beat;
+    longint unsigned start;
+    while (stream < NUM_STREAMS - 1 && !stream_used[stream]) stream++;
+    if (u_scoreboard.exp_frames[stream].size() == 0) return 20000;
+    frame = u_scoreboard.exp_frames[stream].size() > 1 ? 1 : 0;
+    beat  = beat_of_time(stream, u_scoreboard.exp_frames[stream][frame].start_time);
+    if (beat < 0) return 20000;
+    start = u_channelizer.beat_cycle[beat];
+    return start > 30000 ? start - 15000 : start / 2;
+  endfunction
+
+  // Restart just ahead of a frame, so that its first sample is the first the stream
+  // processes. Slots are counted from the first cycle after the release, where the
+  // block's cycle counter is taken to be zero.
+
+  function automatic longint unsigned next_slot(int unsigned stream, longint unsigned from);
+    longint unsigned c = from;
+    while ((c - accept_from) % NUM_SLOTS != stream) c++;
+    return c;
+  endfunction
+
+  longint unsigned restart_slot = 0;
+  int unsigned     restart_target = 0;
+  int unsigned     restart_frame = 0;
+
+  function automatic void plan_restart(int unsigned stream);
+    longint beat;
+    longint earlier;
+    longint unsigned previous;
+    longint unsigned arrival;
+
+    restart_frame = u_scoreboard.exp_frames[stream].size() / 2;
+    if (restart_frame == 0) begin
+      error($sformatf("stream %0d has no frame to restart ahead of", stream));
+      return;
+    end
+    beat = beat_of_time(stream, u_scoreboard.exp_frames[stream][restart_frame].start_time);
+    earlier = previous_beat(stream, beat);
+    if (earlier < 0) begin
+      error($sformatf("stream %0d frame %0d has no sample before it", stream, restart_frame));
+      return;
+    end
+    previous = traffic_base + u_channelizer.beat_cycle[earlier];
+    arrival = traffic_base + u_channelizer.beat_cycle[beat];
+
+    // The latest slot after the previous sample is popped and before the frame arrives
+    restart_slot = next_slot(stream, previous + 1) + NUM_SLOTS;
+    while (restart_slot + NUM_SLOTS < arrival) restart_slot += NUM_SLOTS;
+    if (restart_slot >= arrival)
+      $display("INFO: stream %0d restart shares a slot with the frame's first sample", stream);
+    restart_target = stream;
+    $display("INFO: stream %0d restart planned for slot %0d, frame %0d arrives in cycle %0d",
+             stream, restart_slot, restart_frame, arrival);
+  endfunction
+
+  task automatic restart_ahead();
+    longint unsigned from = cycle;
+    restart_stream(restart_target);
+    u_scoreboard.add_disturbance(restart_target, from, cycle + NUM_SLOTS);
+    disturbed = 1'b1;
+    $display("INFO: stream %0d RESTART written in cycle %0d", restart_target, cycle);
+  endtask
+
+  // End of traffic and final checks
+
+  task automatic drain_and_check();
+    logic [31:0] value;
+    logic [31:0] counters[NUM_COUNTERS];
+    int unsigned required_frames = 0;
+    longint unsigned quiet_from = cycle;
+
+    while (cycle < quiet_from + DRAIN_CYCLES) @(posedge clk);
+
+    write_enable('0);
+    repeat (2 * NUM_SLOTS) @(posedge clk);
+    u_apb.apb_expect(REG_STATUS, 32'(1) << STATUS_IDLE, 32'(1) << STATUS_IDLE);
+
+    // Sticky events and the interrupt level
+    u_apb.apb_read(REG_IRQ_STATUS, value);
+    if (value[IRQ_BIT_BAD_TID] != (bad_tid_since(accept_from) != 0))
+      error($sformatf("IRQ_STATUS %h, bad TID beats %0d", value, bad_tid_since(accept_from)));
+    if (value[IRQ_BIT_FRAME] != first_frame_seen_any())
+      error($sformatf("IRQ_STATUS %h does not match the FRAME records", value));
+    if (irq !== value[IRQ_BIT_FRAME])
+      error($sformatf("irq %b with IRQ_STATUS %h and only frame found enabled", irq, value));
+    u_apb.apb_write(REG_IRQ_STATUS, '1);
+    u_apb.apb_expect(REG_IRQ_STATUS, '0);
+    @(negedge clk);
+    if (irq !== 1'b0) error("irq high after IRQ_STATUS was cleared");
+
+    // Every beat accounted for exactly once
+    u_apb.apb_read(REG_BAD_TID, value);
+    if (value != 32'(bad_tid_since(accept_from)))
+      error($sformatf("BAD_TID %0d, sent %0d", value, bad_tid_since(accept_from)));
+
+    for (int unsigned s = 0; s < NUM_STREAMS; s++) begin
+      longint unsigned sent = beats_since(s, accept_from);
+      int unsigned frames_seen = 0;
+      int unsigned symbols_seen = 0;
+      int unsigned mark = reset_marks[s].size() == 0 ? 0 : reset_marks[s][$];
+
+      for (int c = 0; c < NUM_COUNTERS; c++) begin
+        u_apb.apb_read(counter_addr(s, counter_e'(c)), counters[c]);
+      end
+      if (sent != longint'(counters[CNT_ACCEPTED]) + counters[CNT_OVERFLOW] +
+                  counters[CNT_DISABLED])
+        error($sformatf(
+              "stream %0d: %0d beats sent, ACCEPTED %0d + OVERFLOW %0d + DISABLED %0d",
+              s,
+              sent,
+              counters[CNT_ACCEPTED],
+              counters[CNT_OVERFLOW],
+              counters[CNT_DISABLED]
+              ));
+      if (!stream_used[s] && counters[CNT_DISABLED] != sent)
+        error($sformatf(
+              "stream %0d is disabled, DISABLED %0d of %0d beats", s, counters[CNT_DISABLED], sent
+              ));
+
+      for (int unsigned i = mark; i < out_records[s].size(); i++) begin
+        if (out_records[s][i].kind == REC_FRAME) frames_seen++;
+        else symbols_seen++;
+      end
+      if (counters[CNT_FRAMES] != frames_seen)
+        error($sformatf(
+              "stream %0d: FRAMES %0d, FRAME records %0d", s, counters[CNT_FRAMES], frames_seen));
+      if (counters[CNT_SYMBOLS] < symbols_seen ||
+          counters[CNT_SYMBOLS] > symbols_seen + counters[CNT_DROPPED])
+        error($sformatf(
+              "stream %0d: SYMBOLS %0d, SYMBOL records %0d, DROPPED %0d",
+              s,
+              counters[CNT_SYMBOLS],
+              symbols_seen,
+              counters[CNT_DROPPED]
+              ));
+      if (ready_always && (counters[CNT_DROPPED] != 0 || counters[CNT_STALLED] != 0))
+        error($sformatf(
+              "stream %0d: DROPPED %0d, STALLED %0d with tready always high",
+              s,
+              counters[CNT_DROPPED],
+              counters[CNT_STALLED]
+              ));
+      if (counters[CNT_LATE] != 0) error($sformatf("stream %0d: LATE %0d", s, counters[CNT_LATE]));
+      if (stream_used[s] && !disturbed) begin
+        automatic longint unsigned model_overflow = setting("overflow", s, 0);
+        automatic longint unsigned model_false = setting("false", s, 0);
+        if (counters[CNT_OVERFLOW] != model_overflow)
+          error($sformatf(
+                "stream %0d: OVERFLOW %0d, model %0d", s, counters[CNT_OVERFLOW], model_overflow));
+        if (counters[CNT_FALSE] != model_false)
+          error($sformatf("stream %0d: FALSE %0d, model %0d", s, counters[CNT_FALSE], model_false));
+        if (counters[CNT_STALE] != 0)
+          error($sformatf("stream %0d: STALE %0d without a restart", s, counters[CNT_STALE]));
+      end
+      if (counters[CNT_OVERFLOW] != 0) u_scoreboard.check_own_latency[s] = 1'b0;
+
+      if (stream_used[s]) begin
+        u_scoreboard.check_stream(s, 32'(setting("placement", s, PLACEMENT_RESET) >> 16) & 8'hFF,
+                                  DRAIN_CYCLES);
+        required_frames += u_scoreboard.expected_frames(s);
+      end else if (out_records[s].size() != 0) begin
+        error($sformatf("stream %0d is disabled and sent %0d records", s, out_records[s].size()));
+      end
+      if (u_scoreboard.symbols_missing[s] > counters[CNT_DROPPED] + counters[CNT_EVICTED])
+        error($sformatf(
+              "stream %0d: %0d SYMBOL records missing, DROPPED %0d EVICTED %0d",
+              s,
+              u_scoreboard.symbols_missing[s],
+              counters[CNT_DROPPED],
+              counters[CNT_EVICTED]
+              ));
+    end
+
+    $display(
+        "INFO: frames matched %0d of %0d (%0d optional missed, %0d extra, %0d without a start bound)",
+        u_scoreboard.frames_matched, required_frames, u_scoreboard.frames_optional_missed,
+        u_scoreboard.frames_extra, u_scoreboard.starts_unbounded);
+    $display("INFO: symbols compared %0d, in another window %0d, latency checked %0d",
+             u_scoreboard.symbols_compared, u_scoreboard.symbols_other_window,
+             u_scoreboard.latency_checked);
+    $display("INFO: start error max %0d, cfo error max %0d LSB, carrier error max %0.1f LSB RMS",
+             u_scoreboard.start_error_max, u_scoreboard.cfo_error_max,
+             u_scoreboard.carrier_rms_max);
+    if (required_frames == 0) begin
+      for (int unsigned s = 0; s < NUM_STREAMS; s++) begin
+        if (stream_used[s] && setting("frames", s, 1) != 0)
+          error($sformatf("stream %0d: the model finds frames but the case lists none", s));
+      end
+    end else if (u_scoreboard.frames_matched == 0) error("no frame was found");
+    else if (u_scoreboard.symbols_compared == 0) error("no SYMBOL record was compared");
+  endtask
+
+  // Test sequence
+
+  task automatic configure_sink();
+    string mode;
+    int unsigned percent;
+    int unsigned stall;
+    int unsigned period;
+    if (!$value$plusargs("ready=%s", mode)) mode = "always";
+    if ($sscanf(mode, "random%d", percent) == 1) begin
+      u_demapper.set_random(percent);
+      ready_always = 1'b0;
+    end else if ($sscanf(mode, "stalls%d/%d", stall, period) == 2) begin
+      u_demapper.set_stalls(stall, period);
+      ready_always = 1'b0;
+    end else begin
+      u_demapper.set_always();
+    end
+  endtask
+
+  function automatic bit first_frame_seen_any();
+    for (int unsigned s = 0; s < NUM_STREAMS; s++) if (first_frame_seen(s)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit first_frame_seen(int unsigned stream);
+    int unsigned mark = reset_marks[stream].size() == 0 ? 0 : reset_marks[stream][$];
+    for (int unsigned i = mark; i < out_records[stream].size(); i++) begin
+      if (out_records[stream][i].kind == REC_FRAME) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  initial begin
+    longint unsigned reset_at = 0;
+    int unsigned seed;
+    int unsigned restart_number;
+    int unsigned errors_before;
+    bit reset_pending;
+    bit record_reset_pending;
+    bit config_pending[NUM_SLOTS];
+
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("case=%s", case_path));
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    configure_sink();
+
+    @(posedge clk);
+    reset_block(RESET_CYCLES);
+    check_identity();
+
+    errors_before = error_count;
+    load_case();
+    if (error_count != errors_before) finish_test();
+    watchdog_limit = cycle + u_channelizer.beat_cycle[$] + 4 * DRAIN_CYCLES + 400_000;
+
+    build_reference();
+    configure_streams();
+    check_refusals();
+
+    // Case cycle zero on the block cycle the case asks for
+    traffic_base = cycle + 16;
+    while ((traffic_base - accept_from) % NUM_SLOTS != setting("slot_phase", -1, 0)) traffic_base++;
+    u_scoreboard.case_base = traffic_base;
+    u_channelizer.start(traffic_base, NUM_STREAMS);
+    $display("INFO: %s: %0d beats from cycle %0d", case_path, u_channelizer.beat_cycle.size(),
+             traffic_base);
+
+    // Events in traffic
+    reset_pending = $test$plusargs("reset_mid");
+    record_reset_pending = $test$plusargs("reset_in_record");
+    if (reset_pending && !$value$plusargs("reset_at=%d", reset_at))
+      reset_at = default_reset_cycle();
+    if ($value$plusargs("restart=%d", restart_number)) plan_restart(restart_number);
+    foreach (config_pending[s]) config_pending[s] = stream_used[s] && has_setting("config_next", s);
+
+    while (!u_channelizer.done()) begin
+      @(posedge clk);
+      if (record_reset_pending && u_demapper.open && u_demapper.open_beats >= DATA_BEATS / 4) begin
+        record_reset_pending = 1'b0;
+        reset_in_traffic();
+      end
+      if (reset_pending && cycle + 1 >= traffic_base + reset_at) begin
+        reset_pending = 1'b0;
+        reset_in_traffic();
+      end
+      if (restart_slot != 0 && cycle + 18 >= restart_slot) begin
+        restart_slot = 0;
+        restart_ahead();
+      end
+      foreach (config_pending[s]) begin
+        if (config_pending[s] && first_frame_seen(s)) begin
+          config_pending[s] = 1'b0;
+          u_apb.apb_write(stream_addr(s, STREAM_CONFIG), 32'(setting("config_next", s, 0)));
+          $display("INFO: stream %0d CONFIG %h in cycle %0d", s, setting("config_next", s, 0),
+                   cycle);
+        end
+      end
+    end
+
+    drain_and_check();
+    finish_test();
+  end
+
+endmodule
