@@ -56,8 +56,9 @@ Port              Dir   Width      Use
 ``irq``           out   1          level, ``IRQ_STATUS & IRQ_ENABLE`` non-zero
 ================= ===== ========== ==========================================
 
-Every cycle of ``clk`` is counted by a free-running 20-bit cycle counter
-that starts at zero when reset is released. The *arrival cycle* of an input
+Every cycle of ``clk`` is counted by a free-running 20-bit cycle counter.
+It reads zero in the first cycle after reset in which input is accepted
+(the third cycle with ``rst_n`` high) and wraps modulo 2^20. The *arrival cycle* of an input
 beat is the cycle in which ``s_axis_tvalid`` is sampled high with it.
 
 Samples and fixed-point formats
@@ -394,7 +395,7 @@ Bits        Field  Meaning
 38          late   released after its due cycle
 37          low    ``M(d_pk) < 2 THR128``
 36:32       metric ``min(31, floor(32 M(d_pk)))``
-31:16       frame  the stream's count of found frames before this one
+31:16       frame  found frames of the stream since the global reset, before this one
 15:12       epoch  the stream's epoch when the job was posted
 11:0        0
 =========== ====== =============================================================
@@ -454,7 +455,7 @@ Offset    Name         Access Fields (reset value)
 0x0000    ID           RO     0x464D4701
 0x0004    PARAMS       RO     [5:0] NUM_STREAMS, [12:8] SAMPLE_W, [31:16] 1062 (17,000 / 16)
 0x0008    CONTROL      W1     [0] BUILD: run the inverse FFT of the table (reads 0)
-0x000C    STATUS       RO     [0] IDLE, [1] BUILD_PENDING, [2] REF_READY (all 0)
+0x000C    STATUS       RO     [0] IDLE (1), [1] BUILD_PENDING (0), [2] REF_READY (0)
 0x0010    IRQ_STATUS   W1C    sticky event bits, below (0)
 0x0014    IRQ_ENABLE   RW     same bits (0)
 0x0018    BAD_TID      RC     beats with a bad TID; any write clears (0)
@@ -505,7 +506,7 @@ c     Name         Counts
 2     DISABLED     samples dropped because the stream was disabled
 3     FRAMES       frames found
 4     FALSE        false detections (plateau too long, metric below THR128)
-5     SYMBOLS      SYMBOL records produced
+5     SYMBOLS      SYMBOL records produced, those later dropped included
 6     DROPPED      SYMBOL records dropped by the output buffer
 7     EVICTED      windows overwritten before they were read
 8     LATE         decisions released late
@@ -529,7 +530,10 @@ the stream's next slot, within one round of 32 cycles. It steps the epoch,
 enters SEARCH with the programmed configuration and clears the stream's
 correlator. The other streams run on untouched, and the stream's counters
 keep counting. A preamble whose first sample is the first sample the
-stream processes after the restart is found like any other. Disabling steps
+stream processes after the restart is found like any other. A restart in
+the middle of a frame's symbols starts the search inside data, and the
+burst's end can then give a false FRAME. That is the algorithm's own
+behaviour, and it ends at the next real preamble. Disabling steps
 the epoch, enters IDLE and drops the stream's input.
 
 The global reset (``rst_n``) clears all control state: every register to
