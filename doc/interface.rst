@@ -532,8 +532,9 @@ correlator. The other streams run on untouched, and the stream's counters
 keep counting. A preamble whose first sample is the first sample the
 stream processes after the restart is found like any other. A restart in
 the middle of a frame's symbols starts the search inside data, and the
-burst's end can then give a false FRAME. That is the algorithm's own
-behaviour, and it ends at the next real preamble. Disabling steps
+burst's end can then give a false FRAME, after which the stream can miss
+its next real frame. This follows from the algorithm and is listed among
+the known issues. Disabling steps
 the epoch, enters IDLE and drops the stream's input.
 
 The global reset (``rst_n``) clears all control state: every register to
