@@ -1,0 +1,26 @@
+[tasks]
+stable
+records
+cover
+
+[options]
+stable: mode prove
+stable: depth 4
+records: mode bmc
+records: depth 14
+cover: mode cover
+cover: depth 14
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+stable: read_slang --top fmg_out_buf_formal -G RECORDS=0 fmg_pkg.sv fmg_ram_1r1w.sv fmg_out_buf.sv fmg_out_buf_formal.sv
+~stable: read_slang --top fmg_out_buf_formal -G RECORD_DATA=2 fmg_pkg.sv fmg_ram_1r1w.sv fmg_out_buf.sv fmg_out_buf_formal.sv
+prep -top fmg_out_buf_formal
+
+[files]
+../../rtl/fmg_pkg.sv
+../../rtl/fmg_ram_1r1w.sv
+../../rtl/fmg_out_buf.sv
+fmg_out_buf_formal.sv
