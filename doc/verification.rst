@@ -1,0 +1,183 @@
+Verification
+============
+
+Every unit has its own testbench, and the whole block is tested through its
+ports by the top-level testbench in ``dv/tb``. All of them are self-checking
+against the Python reference model or against behavioural models written from
+``doc/interface.rst``, run with the bound checkers on, and end with
+``PASS: <test>`` or ``FAIL: <test> <reason>``. ``make test`` runs them all, and
+``make coverage`` runs them again with coverage enabled and checks the result
+against the targets below.
+
+Unit tests
+----------
+
+========================== ======================= ==================================================================================
+Testbench                  Builds                  Covers
+========================== ======================= ==================================================================================
+``tb_fmg_ingress``         8/12, 32/16, 1/14       rounding, input FIFOs, overflow, disabled streams, bad TIDs, reset in traffic
+``tb_fmg_history``         8/12, 32/16, 1/16       slot reads and writes, the two readers held until granted, reset in traffic
+``tb_fmg_stream_sched``    8, 32, 1 streams        slot round, taps, the stream state machine, restarts, stale decisions
+``tb_fmg_correlator``      32 streams              running sums and plateau search against ``corr_reference.py``
+``tb_fmg_cfo``             fixed                   CFO angle against a floating-point estimate, request queue
+``tb_fmg_nco_lane``        fixed                   derotation against an exact rotation
+``tb_fmg_fine_timing``     32 streams              decisions against ``ft_model.py``, stale jobs, reset in traffic, no reference
+``tb_fmg_ft_decide``       fixed                   fraction, metric level, times and the late flag
+``tb_fmg_fft``             fixed                   forward and inverse windows against NumPy, gaps between windows, reset at a window
+``tb_fmg_win_reader``      4 streams               window launch, eviction, slips, stale windows
+``tb_fmg_chan_est``        16 streams              estimate, equalizer and reliability against ``chan_vectors.py``, slips
+``tb_fmg_out_buf``         32 streams              record FIFO, drops, FRAME release order, backpressure
+``tb_fmg_regs``            1, 8, 32 streams        register map, access errors, counters, interrupts, preamble table
+========================== ======================= ==================================================================================
+
+The builds column gives ``NUM_STREAMS`` and, where it matters,
+``SAMPLE_W``. A unit without either parameter has one fixed build. Each unit
+directory has a ``run.sh`` with the file list and seeds.
+
+Top-level tests
+---------------
+
+The top-level tests and what each one covers are listed in
+``dv/tb/README.rst``, with the checks that every run makes. They run from
+``dv/tb/tests.txt`` on the 1, 8 and 32-stream builds and the 12-bit build.
+
+Coverage
+--------
+
+``make coverage`` (``dv/coverage/run.sh``) builds every unit testbench and
+the top-level testbench with ``--coverage-line --coverage-user``, runs them
+into ``build/cov``, merges the data with ``verilator_coverage`` and prints
+the figures and the least covered files. Only files in ``rtl/`` count, and
+the ``*_checker.sv`` files are left out because they are not design. The
+figures are Verilator's points: a line point is a block of statements and a
+branch point is one arm of an ``if``, a ``case`` or a ``?:``. A point counts
+as hit when any instance of its module hits it in any test, so a module
+used at several sizes is judged on its source.
+
+The target fails when:
+
+* line or branch coverage is below 90%,
+* a cover point below is never hit,
+* a test fails or a build breaks, because its coverage would be lost
+  silently,
+* an exclusion matches no point any more.
+
+A shortfall the team accepts goes in ``dv/coverage/known_shortfalls.txt``
+with its reason, and a failing test already listed in
+``dv/known_failures.txt`` is reported without failing the target. Note that
+a run that fails adds no coverage. Verilator writes the data only at
+``$finish``, and we delete it for a run that failed anyway. The front
+testbenches (ingress, history, scheduler) end through ``exit()``, so their
+coverage builds link ``dv/coverage/exit_hook.cpp``, which writes the data
+before the process ends.
+
+The run covers every unit test, the top-level tests of the 1 and 8-stream
+builds in ``dv/tb/tests.txt`` and our own top-level runs in
+``dv/coverage/tests/tests.txt``. These reuse the top-level testbench as it
+is, with other plusargs. At present there is one, ``long_stalls_prefixes``,
+which stalls the sink on the four-prefix case until records are dropped and
+windows evicted. We leave out ``load32`` and ``narrow``, because each needs
+a build of its own, so the run fits in about 15 minutes on four cores.
+``COV_TOP_CONFIGS="s1 s8 s32 s8w12"`` adds them, and ``COV_TOP_TESTS``
+picks top-level tests by name.
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, one a line with
+its reason. There are five kinds:
+
+* the two generated tables (the sine ROM and the FFT twiddle ROM), which
+  are read in full but would otherwise make up more than half of the line
+  points,
+* constant functions that run only at elaboration (the RAM macro tiling and
+  the reciprocal seed table),
+* functions whose ``if`` or ``case`` arms end in ``return``. Verilator 5.052
+  never counts such an arm, and a small example that takes every arm reads
+  zero on each of them. These functions (mostly saturation) are checked by
+  their unit tests instead,
+* default arms of state registers whose enum values are all decoded,
+* conditions that are constant in every shipped build (a guard for an APB
+  address wider than 16 bits, and padding in the window selection tree for
+  a key count that is not a multiple of 16).
+
+Cover points
+------------
+
+The cover points are ``cover property`` statements in
+``dv/coverage/fmg_cover_points.sv``, bound into the design by ``bind``
+statements, so the shipped RTL is untouched. Verilator's
+``get_coverage()`` returns 0, so ``dv/coverage/report.py`` reads the hit
+counts from the merged coverage data. A point bound into a unit is hit by
+either its unit test or a top-level test.
+
+============================= ====================== ==================================================================
+Cover point                   Bound into             Event
+============================= ====================== ==================================================================
+``enter_<state>``             ``fmg_stream_sched``   a stream enters IDLE, SEARCH, PLATEAU, WAIT_B, JOB or TRACK
+``restart_in_<state>``        ``fmg_stream_sched``   a restart (or an enable from IDLE) is applied in each state
+``sample_flushed``            ``fmg_stream_sched``   a queued sample of a disabled stream is discarded
+``false_plateau``             ``fmg_stream_sched``   a plateau runs too long and the stream searches again
+``stale_decision_at_stream``  ``fmg_stream_sched``   a decision of an old epoch reaches the stream
+``found_cp_<prefix>``         ``fmg_fine_timing``    a frame is found with each of the four prefixes
+``decision_not_found``        ``fmg_fine_timing``    a job ends without a frame
+``late_decision``             ``fmg_fine_timing``    a decision is released late
+``stale_job_taken``           ``fmg_fine_timing``    a queued job of an old epoch is discarded when taken
+``stale_decision_dropped``    ``fmg_fine_timing``    a decision in flight is discarded after a restart
+``stale_both_in_one_cycle``   ``fmg_fine_timing``    both stale events in one cycle, so one count is held over
+``slip_later_taken``          ``fmg_win_reader``     a later slip is applied to the next window
+``slip_earlier_taken``        ``fmg_win_reader``     an earlier slip is applied to the next window
+``stale_slip``                ``fmg_win_reader``     a slip of an old epoch is discarded
+``stale_window_discarded``    ``fmg_win_reader``     a buffered window of an old epoch is discarded
+``stale_list_scanned``        ``fmg_win_reader``     a stale window list is dropped by the scan
+``slip_later_posted``         ``fmg_chan_est``       the pilots call a later slip
+``slip_earlier_posted``       ``fmg_chan_est``       the pilots call an earlier slip
+``stale_token_at_estimator``  ``fmg_chan_est``       an estimator token of an old epoch is discarded
+``record_dropped_full``       ``fmg_out_buf``        a SYMBOL record is dropped because the FIFO is full
+``stale_record_at_input``     ``fmg_out_buf``        a SYMBOL record of an old epoch is dropped at its header
+``stale_header_scanned``      ``fmg_out_buf``        a pending FRAME header of an old epoch is dropped
+``record_stalled``            ``fmg_out_buf``        the sink stalls inside a SYMBOL record
+``frame_inside_other_record`` ``fmg_out_buf``        a FRAME header leaves between two beats of another stream's record
+``two_frames_due``            ``fmg_out_buf``        two FRAME headers are due in the same cycle
+``count_<counter>``           ``fmg_ofdmrx``         each of the 13 counters gets an event in a top-level run
+``apb_error``                 ``fmg_ofdmrx``         an APB access ends with ``pslverr``
+``bad_tid_seen``              ``fmg_ofdmrx``         a beat arrives with a TID at or above ``NUM_STREAMS``
+============================= ====================== ==================================================================
+
+Results
+-------
+
+The last ``make coverage`` on this tree gave these figures. From an empty
+``build/cov`` it took 10.6 minutes on a shared eight-core machine, and 5.3
+minutes when the builds were up to date.
+
+=================== ==================== =============================================
+Measure             Result               Target
+=================== ==================== =============================================
+line coverage       99.3% (568 of 572)   90%
+branch coverage     98.9% (1058 of 1070) 90%
+cover points        47 of 53 hit         all
+runs                53 passed, 2 failed  all pass
+=================== ==================== =============================================
+
+The two failing runs (``echo`` and ``levels``) are known failures of
+``make test`` too, so their coverage is missing from the figures. The cover
+points that were missed, and why:
+
+============================ ===================================================================
+Cover point                  Reason
+============================ ===================================================================
+``count_stale``              the top-level testbench restarts a stream only ahead of a frame,
+                             when nothing of it is in flight
+``count_flushed``            the top-level testbench never disables a stream with samples
+                             queued (the scheduler unit test does, see ``sample_flushed``)
+``count_late``               no top-level run releases a decision late, as intended at the
+                             specified load (the fine-timing unit test covers it, see
+                             ``late_decision``)
+``stale_both_in_one_cycle``  no test meets a stale job and a stale decision in one cycle
+``stale_slip``               no test restarts a stream while its slip is posted
+``stale_window_discarded``   no test restarts a stream while its window sits in the buffer
+============================ ===================================================================
+
+The remaining holes are mostly saturation and clamp arms in the fine-timing
+engine (``fmg_ft_snapshot``, ``fmg_ft_metric``, ``fmg_ft_xcorr``,
+``fmg_ft_decide``), the NCO coefficient clamp, and the stale-slip and
+stale-window paths of the window reader. ``build/cov/report.txt.holes``
+lists every one by file and line.
