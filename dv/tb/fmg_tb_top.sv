@@ -148,8 +148,27 @@ module fmg_tb_top
 
   // Ending
 
+  // FRAME records for the target-run statistics
+  function automatic void write_frame_log();
+    string path;
+    int    handle;
+    if (!$value$plusargs("frame_log=%s", path)) return;
+    handle = $fopen(path, "w");
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      foreach (out_records[s][i]) begin
+        if (out_records[s][i].kind == REC_FRAME) begin
+          automatic frame_header_t header = frame_header_t'(out_records[s][i].header);
+          $fdisplay(handle, "%0d %016h %0d %0d", s, header.start_time, int'(header.cfo),
+                    int'(header.frac));
+        end
+      end
+    end
+    $fclose(handle);
+  endfunction
+
   function automatic void finish_test();
     $display("INFO: %0d cycles simulated", cycle);
+    write_frame_log();
     $finish;
   endfunction
 
