@@ -441,10 +441,14 @@ Registers
 APB4 accesses take no wait states. ``pslverr`` is returned, and the access
 has no effect, for an unmapped address, a write to a read-only register, a
 per-stream address of a stream at or above ``NUM_STREAMS``, a preamble table
-write or BUILD while STATUS.IDLE is clear, and a table write with
-``pstrb`` other than 0xF. Other writes update only the byte lanes that
-``pstrb`` enables. Write-one and clear-on-write registers act when any lane
-is enabled.
+write or BUILD while STATUS.IDLE is clear, a table write with ``pstrb``
+other than 0xF, and an address that is not a multiple of 4. Other writes
+update only the byte lanes that ``pstrb`` enables. Write-one and
+write-one-to-clear bits act in the enabled lanes only, and a counter or
+BAD_TID clear acts when any lane is enabled. Read data is taken in the
+setup phase of the access. An event reaches its counter and IRQ_STATUS bit
+one cycle after it happens, and a new event wins over a write-one-to-clear
+of the same bit in the same cycle.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -464,8 +468,12 @@ Offset    Name         Access Fields (reset value)
 0x4000    TABLE[b]     RW     preamble table, bin ``b`` at 0x4000 + 4b: [15:0] I, [31:16] Q, s2.13
 ========= ============ ====== ============================================================
 
-IDLE is set when every stream is disabled, every input FIFO is empty and no
-job, window, symbol or record is in flight. The table is a RAM: a reset
+IDLE is set when every stream is disabled and in state IDLE, every input
+FIFO is empty, no BUILD is starting and no job, window, symbol or record is
+in flight. BUILD_PENDING is set by BUILD and cleared, with IRQ_STATUS bit 7,
+once the inverse transform has passed through the FFT and the reference is
+ready. APB reads of the table are served from a copy kept in the register
+file, so they never wait for the table RAM. The table is a RAM: a reset
 leaves its contents alone, and it powers up unknown.
 
 IRQ_STATUS bits: 0 overflow, 1 bad TID, 2 dropped record, 3 evicted window,
