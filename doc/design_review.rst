@@ -3,9 +3,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in
 it. They worked concrete cases through it and reported only faults they
-could show. A second reading of the plan added the cases marked R2. Each row
-gives the failing case, its severity, the fix now in the specification, and
-the test or run that covers it. A row whose cover is not yet in place says
+could show. A second reading of the plan added the cases marked R2, and the
+first target run added R3. Each row gives the failing case, its severity,
+the fix now in the specification, and the test or run that covers it. A row whose cover is not yet in place says
 so, and the README lists it among the known issues.
 
 .. list-table::
@@ -141,3 +141,14 @@ so, and the README lists it among the known issues.
      - The specification now states the result (the rule inside the window)
        and reserves ``far`` for a scan of the far lags.
      - Not yet built. Listed among the known issues.
+   * - R3-1
+     - In a faded SUI-3 frame at 10 dB the lag-64 metric crossed THR64 and
+       dipped back under it for one sample, 73 to 139 samples before the end
+       of section A. The plateau ended there, the first peak was that sample
+       and about 2.4% of starts fell outside the ISI-free window.
+     - high
+     - The plateau ends only after 16 samples in a row below THR64, and the
+       held samples still compete for the first peak. The change was
+       analysed on the model before the RTL was changed.
+     - Correlator and scheduler unit tests (the hold and the best position
+       over held samples) and the SUI-3 target run (``dv/tb/targets.sh``).

@@ -156,8 +156,8 @@ State       Leaves when                                           To
 =========== ===================================================== ===========================
 IDLE (0)    the stream is enabled                                 SEARCH
 SEARCH (1)  a gated sample has ``M64 >= THR64`` (and R64 > 0)     PLATEAU
-PLATEAU (2) a sample has ``M64 < THR64``                          WAIT_B
-PLATEAU (2) it reaches 256 + 2 CP samples, its first included     SEARCH (false detection)
+PLATEAU (2) the 16th sample in a row with ``M64 < THR64``         WAIT_B
+PLATEAU (2) its sample 257 + 2 CP (the first is 1) is not its end SEARCH (false detection)
 WAIT_B (3)  sample ``d^ + S + 16`` has been processed             JOB (job posted)
 JOB (4)     the decision arrives, found                           TRACK
 JOB (4)     the decision arrives, not found                       SEARCH (false detection)
@@ -168,11 +168,20 @@ Entering SEARCH copies the stream's CONFIG, THRESHOLD and PLACEMENT
 registers into its working set and sets the correlator start to the next
 sample, which clears the sums.
 
+The plateau ends only after 16 samples in a row below THR64 (the
+specification's ``PLATEAU_HOLD``). In a faded frame the lag-64 metric rises
+slowly through the threshold, often 70 to 140 samples before the end of
+section A, and a dip of a few samples under it would otherwise end the
+plateau there and place the first peak that far early. With the hold, the
+SUI-3 10 dB model run puts 99.85% of starts inside the ISI-free window
+instead of 97.6%.
+
 The *first peak* is the best lag-128 position of the plateau. The first
-sample of the plateau sets it, and later plateau samples replace it only
-with a strictly larger ``M128`` (the earliest wins a tie). It is frozen when
-the plateau ends and is not changed in WAIT_B, so the section-B peak 256 +
-CP samples later can never replace it. The predicted last sample of section
+sample of the plateau sets it, and every later plateau sample, the ones
+below THR64 and the last one included, replaces it only with a strictly
+larger ``M128`` (the earliest wins a tie). It is frozen when the plateau
+ends and is not changed in WAIT_B, so the section-B peak 256 + CP samples
+later can never replace it. The predicted last sample of section
 B is ``d^ = first peak + 256 + CP``.
 
 Frequency offset

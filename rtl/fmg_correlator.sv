@@ -455,8 +455,9 @@ module fmg_correlator
     current.r128  = r128_q[DECIDE_STAGE];
   end
 
-  assign take = above64_q14 && ((tag_q[DECIDE_STAGE].state == ST_SEARCH)
-              || (tag_q[DECIDE_STAGE].state == ST_PLATEAU && greater_q14));
+  // Samples held below the threshold inside the plateau still compete
+  assign take = (above64_q14 && tag_q[DECIDE_STAGE].state == ST_SEARCH)
+              || (tag_q[DECIDE_STAGE].state == ST_PLATEAU && greater_q14);
   assign best_next = take ? current : best_q14;
 
   // Stages 15 and 16: result

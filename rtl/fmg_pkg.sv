@@ -32,6 +32,9 @@ package fmg_pkg;
   localparam int unsigned HIST_BANKS = 8;
   localparam int unsigned HIST_BANK_W = 3;
 
+  // Plateau ends after this many samples in a row below THR64
+  localparam int unsigned PLATEAU_HOLD = 16;
+
   // Correlator sums and metric mantissas
   localparam int unsigned SUM_W = 40;
   localparam int unsigned MANT_W = 18;

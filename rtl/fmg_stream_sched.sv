@@ -80,6 +80,7 @@ module fmg_stream_sched
   localparam int unsigned SLOT_W = $clog2(NUM_SLOTS);
   localparam int unsigned FILL_W = 10;
   localparam int unsigned PLATEAU_W = 9;
+  localparam int unsigned HOLD_W = $clog2(PLATEAU_HOLD);
   localparam logic [FILL_W-1:0] FILL_MAX = '1;
 
   // Context read at the correlator output and written back one cycle later
@@ -94,6 +95,7 @@ module fmg_stream_sched
     logic [INDEX_W-1:0]   post_index;
     csum_t                p128_b;
     logic [PLATEAU_W-1:0] plateau_length;
+    logic [HOLD_W-1:0]    below_count;
   } stream_context_t;
 
   // What every slot carries down the pipeline
@@ -464,11 +466,15 @@ module fmg_stream_sched
         if (above_s23) begin
           state_next                   = ST_PLATEAU;
           context_write.plateau_length = PLATEAU_W'(1);
+          context_write.below_count    = '0;
         end
       end
       ST_PLATEAU: begin
+        // A faded preamble can dip under THR64 for a few samples while the
+        // lag-64 metric is still rising, so only a run of PLATEAU_HOLD
+        // samples below it ends the plateau.
         if (token_update.kept) begin
-          if (!above_s23) begin
+          if (!above_s23 && context_base.below_count == HOLD_W'(PLATEAU_HOLD - 1)) begin
             state_next = ST_WAIT_B;
             context_write.best_index = best_index_s23;
             context_write.best_p64 = best_p64_s23;
@@ -482,6 +488,7 @@ module fmg_stream_sched
             count_false  = 1'b1;
           end else begin
             context_write.plateau_length = context_base.plateau_length + 1'b1;
+            context_write.below_count = above_s23 ? '0 : context_base.below_count + 1'b1;
           end
         end
       end

@@ -11,6 +11,7 @@ ONE = 1 << FRAC_BITS
 THR_ONE = 1 << 16
 DECISION_LATENCY = 17000
 POST_MARGIN = 16
+PLATEAU_HOLD = 16
 SEARCH_HALF_MAX = 32
 XCORR_EARLY_MAX = 48
 XCORR_LATE = 15
@@ -251,15 +252,20 @@ class StreamModel:
             first = max(gate - start, 0)
             hits = np.nonzero(above[first:])[0]
             if len(hits):
+                # The plateau's last sample is the PLATEAU_HOLD-th in a row
+                # below the threshold, and it still competes for the first peak.
+                # Sample number longest + 1 without that end is a false detection.
                 n0 = first + int(hits[0])
-                below = np.nonzero(~above[n0 + 1 :])[0]
-                if len(below):
-                    end = n0 + 1 + int(below[0])
-                    if end - n0 >= longest:
-                        return start + n0, start + n0 + longest - 1, True
-                    return start + n0, start + end, False
-                if n0 + longest <= len(above):
-                    return start + n0, start + n0 + longest - 1, True
+                below = (~above[n0 + 1 :]).astype(int)
+                runs = np.convolve(below, np.ones(PLATEAU_HOLD, dtype=int), mode="valid")
+                ends = np.nonzero(runs >= PLATEAU_HOLD)[0]
+                if len(ends):
+                    last = n0 + 1 + int(ends[0]) + PLATEAU_HOLD - 1
+                    if last - n0 + 1 > longest + 1:
+                        return start + n0, start + n0 + longest, True
+                    return start + n0, start + last + 1, False
+                if n0 + longest + 1 <= len(above):
+                    return start + n0, start + n0 + longest, True
             if stop >= self.count:
                 return None
             stop = min(self.count, stop + 4096)

@@ -14,6 +14,7 @@ INDEX_W = 32
 
 ST_IDLE, ST_SEARCH, ST_PLATEAU, ST_WAIT_B, ST_JOB, ST_TRACK = range(6)
 WAIT_B_SAMPLES = 200
+PLATEAU_HOLD = 16
 TRACK_SAMPLES = 150
 
 # Stream slot, prefix, signal level (LSB), SNR (dB), lag-64 threshold (Q0.16),
@@ -156,6 +157,7 @@ def stream_items(rng, events, slot, cp, level, snr_db, thr64, tone, random_state
     state = ST_SEARCH
     countdown = 0
     above_prev = False
+    below_run = 0
     best = None
     corr_from = 0
     for n in range(count):
@@ -169,8 +171,11 @@ def stream_items(rng, events, slot, cp, level, snr_db, thr64, tone, random_state
                 state = int(rng.integers(ST_IDLE, ST_TRACK + 1))
         elif state == ST_SEARCH and above_prev:
             state = ST_PLATEAU
-        elif state == ST_PLATEAU and not above_prev:
-            state, countdown = ST_WAIT_B, WAIT_B_SAMPLES
+            below_run = 0
+        elif state == ST_PLATEAU:
+            below_run = 0 if above_prev else below_run + 1
+            if below_run == PLATEAU_HOLD:
+                state, countdown = ST_WAIT_B, WAIT_B_SAMPLES
         elif state == ST_WAIT_B:
             countdown -= 1
             if countdown == 0:
@@ -200,7 +205,7 @@ def stream_items(rng, events, slot, cp, level, snr_db, thr64, tone, random_state
         if above64 and state == ST_SEARCH:
             best = current
             events["search"] += 1
-        elif above64 and state == ST_PLATEAU:
+        elif state == ST_PLATEAU:
             new, old = a128 * best["b128"], best["a128"] * b128
             if new > old:
                 best = current

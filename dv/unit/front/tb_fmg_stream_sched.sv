@@ -162,6 +162,7 @@ module tb_fmg_stream_sched
   longint               m_corr_from      [NUM_SLOTS];
   stream_cfg_t          m_cfg            [NUM_SLOTS];
   int                   m_plateau        [NUM_SLOTS];
+  int                   m_below          [NUM_SLOTS];
   longint               m_best_index     [NUM_SLOTS];
   csum_t                m_best_p64       [NUM_SLOTS];
   csum_t                m_best_p128      [NUM_SLOTS];
@@ -276,7 +277,7 @@ module tb_fmg_stream_sched
     if (x.state == ST_SEARCH && above) begin
       standin_best[s]   = x.index;
       standin_metric[s] = metric_of(s, x.index);
-    end else if (x.state == ST_PLATEAU && above && metric_of(s, x.index) > standin_metric[s]) begin
+    end else if (x.state == ST_PLATEAU && metric_of(s, x.index) > standin_metric[s]) begin
       standin_best[s]   = x.index;
       standin_metric[s] = metric_of(s, x.index);
     end
@@ -488,22 +489,24 @@ module tb_fmg_stream_sched
         if (kept && above) begin
           m_state[s]   = ST_PLATEAU;
           m_plateau[s] = 1;
+          m_below[s]   = 0;
         end
       end
       ST_PLATEAU: begin
-        if (kept && !above) begin
+        if (kept && !above && m_below[s] == PLATEAU_HOLD - 1) begin
           m_state[s]         = ST_WAIT_B;
           m_best_index[s]    = at_result.result.best_index;
           m_best_p64[s]      = at_result.result.best_p64;
           m_best_p128[s]     = at_result.result.best_p128;
           m_best_r128[s]     = at_result.result.best_r128;
           m_predicted_end[s] = m_best_index[s] + 256 + cp;
-        end else if (kept && above) begin
+        end else if (kept) begin
           if (m_plateau[s] + 1 > 256 + 2 * cp) begin
             count_false = 1'b1;
             enter       = 1'b1;
           end else begin
             m_plateau[s]++;
+            m_below[s] = above ? 0 : m_below[s] + 1;
           end
         end
       end
@@ -590,6 +593,7 @@ module tb_fmg_stream_sched
       m_corr_from[s]     = 0;
       m_cfg[s]           = '0;
       m_plateau[s]       = 0;
+      m_below[s]         = 0;
       m_best_index[s]    = 0;
       m_best_p64[s]      = '0;
       m_best_p128[s]     = '0;
@@ -834,6 +838,7 @@ module tb_fmg_stream_sched
       m_corr_from[s]     = 0;
       m_cfg[s]           = '0;
       m_plateau[s]       = 0;
+      m_below[s]         = 0;
       m_best_index[s]    = 0;
       m_best_p64[s]      = '0;
       m_best_p128[s]     = '0;

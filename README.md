@@ -47,19 +47,96 @@ The specification is `doc/interface.rst`, the design review table is
 The test command, as CI runs it:
 
 ```
-make lint elab test
+make lint elab test coverage formal mutants
 ```
 
-`make lint` runs Verilator `-Wall` and slang on every shipped build,
-`make elab` reads the design into Yosys and checks for latches, loops and
-undriven or multiply driven nets, and `make test` runs the unit and
-top-level tests. `make mutants` runs the mutant table (deliberate test
-bugs). CI runs `.ci/run`, which installs the tools it needs first.
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on every shipped build (1, 8 and 32 streams, 12 and 16 bits) |
+| `make elab` | Yosys reads the whole design and fails on a latch, a loop, or an undriven or multiply driven net |
+| `make test` | unit tests, model self-tests and top-level tests, ending with `N passed, N failed` |
+| `make coverage` | line, branch and cover-point coverage over the unit and top-level tests |
+| `make formal` | SymbiYosys proofs of ordering, ownership and accounting at small sizes |
+| `make mutants` | the mutant table in `dv/mutants/table.rst`, deliberate one-line test bugs applied to copies |
+| `make synth` | ORFS synthesis on ASAP7 and a slow-corner timing report (not in CI) |
+| `dv/tb/targets.sh` | the long target runs, parts in parallel (not in CI) |
+
+CI runs `.ci/run`, which installs what is missing (Debian packages, NumPy,
+SciPy and pytest) and then runs the command above. A test listed in
+`dv/known_failures.txt` is reported but does not fail `make test`.
 
 ## Results
 
-| Figure | Target | Measured | Make target |
+Measured on this tree. Each figure names the command that produced it.
+
+| Figure | Target | Measured | Command |
 |---|---|---|---|
+| RMS start error against the model, SUI-3, 10 dB | within 1 sample, 2,000 frames on each of 4 streams | design 14.738, model 14.747 samples, over 500 frames on each of 4 streams, before the plateau hold | `dv/tb/targets.sh target_sui3 0 9 3` |
+| Starts inside the ISI-free window, SUI-3, 10 dB | at least 99% | 97.58% (design and model alike) before the plateau hold; the model gives 99.85% with it | `dv/tb/targets.sh target_sui3 0 9 3`, `dv/model/stats.py` |
+| Decision latency under 32-stream load | one constant, no variation | every FRAME of `aligned32` and `load32` (64) at exactly 17,000 cycles | `make -C dv/tb test TESTS="aligned32 load32"` |
+| Residual CFO, SUI-3, 10 dB | at most 2% of the spacing | RMS 0.62%, worst frame 7.1% (fixed channel); the mobile case was not run at scale | `dv/tb/targets.sh target_sui3 0 9 3` |
+| Dropped samples, 32 streams at 11 Msps | none over 200 frames each | none over 2 frames each (`load32`) | `make -C dv/tb test TESTS=load32` |
+| Line and branch coverage | 90% each | 99.3% lines, 98.9% branches, 47 of 53 cover points | `make coverage` |
+| Formal proofs | pass | 13 of 13 (bounds in `formal/README.rst`) | `make formal` |
+| Simulation speed | | 94,000 cycles/s at 1 stream, 45,000 at 8, 16,000 to 19,000 at 32 | `make -C dv/tb test` (`build/tb/results.txt`) |
+| Target run time | | about 4 minutes a part of 200 frames, 10 parts in 15 minutes on 3 cores | `dv/tb/targets.sh` |
 
 ## Known issues
 
+Each line is an open problem with its reason. None of them is hidden by a
+test: the failing tests stay in the suite.
+
+- The far-path scan is not built. The quality bit `far` is always 0, so a
+  SUI-6 frame whose stronger echo hides the first path is reported at the
+  placement the first-arrival rule gives (112 samples late at 8 Msps, 128 at
+  11 Msps) without a flag. The scan needs about 330 more cycles a job and a
+  third job buffer to stay within the 300-cycle budget.
+- Top-level `echo` fails: on the SUI-6 stronger-echo case the design counts
+  one false detection on stream 1 where the model counts none. Both real
+  frames are found and match.
+- Top-level `levels` fails: the stream 24 dB below full scale misses the
+  equalized-carrier peak bound (about 45 LSB RMS and 450 LSB peak against 64
+  and 256), because the FFT's fixed 1/16 scaling leaves a weak stream few
+  bits. A block-floating-point FFT or an input gain per stream would fix it.
+- The SUI-3 target run was made before the plateau hold. It gave 97.58% of
+  starts inside the ISI-free window, design and model alike. The model gives
+  99.85% with the hold, and the design's run with it has not been repeated.
+- The target runs are shorter than the targets ask: 500 frames on each of 4
+  streams instead of 2,000, the mobile 277.8 Hz case not run at scale, and
+  the no-drop run at 32 x 11 Msps over 2 frames a stream instead of 200.
+- Residual CFO misses 2% in single frames: the worst of 2,000 SUI-3 frames
+  was 7.1% (RMS 0.62%). The model traces the worst ones to misplaced first
+  peaks, which the plateau hold removes, and one deep fade at 3.0%.
+- In the SUI-3 target run about 100 of 7,879 SYMBOL records and about 30
+  FRAME quality fields differ from the model beyond the stated bounds. Most
+  are symbols whose faded pilots make the sign decision or the common phase
+  ambiguous, so that design and model settle differently. The model does not
+  yet flag such records the way it flags ambiguous starts.
+- Six cover points are not hit, listed with reasons in
+  `dv/coverage/known_shortfalls.txt` (a restart with work in flight at the top
+  level, a flush on disable at the top level, a late decision at the top
+  level, and three stale-item cases in the unit tests).
+- Subcarriers +1 and -1 take `H(+-2)`, which leaves an error of about
+  2 pi BACKOFF / 256 rad on them even on a clean channel. Interpolating
+  across DC would remove it.
+- The pilot timing estimate reaches only about +/-0.73 sample before the
+  +/-88 pair wraps, so a drift above about 0.1 sample a symbol is not
+  tracked.
+- The single-stream matrix of SUI-1 and SUI-3 at 10 and 30 dB, both rates
+  and every prefix is not complete at the top level: SUI-1 at 10 and 30 dB,
+  SUI-3 at 30 dB and 11 Msps at 1/4, 1/8 and 1/32 have no single-stream case.
+- The fine-timing engine reads the arrival cycle of the decided last
+  section-B sample from its buffer. When the metric peak lies at the late
+  edge of the search and the first arrival is also late (more than
+  `d^ + S`), that sample lies beyond the snapshot. This was found by
+  reading the design and has not been seen in a run.
+- At S = 32, E = 48, a 1/4 prefix and 11 Msps the 32nd queued job still
+  needs a sample about 997 samples old against the 1,024 kept, so history
+  retention has almost no margin. No test overwrites a job's samples.
+- A restart in the middle of a frame's symbols can give a false FRAME at the
+  burst's end, after which the stream can miss its next real frame.
+- The fine-timing metric tree does 40-bit additions in one stage and the
+  cross-correlation two 18-bit additions in one stage. Neither has been
+  checked against the 425 MHz clock.
+- The full-size design has not been placed and routed (`make pnr`), and the
+  synthesized netlist has not been simulated from X in Icarus.
