@@ -341,6 +341,10 @@ def build_cases(seed, worst=False, ref_ready=True):
                   lam=lam, search_half=search, xcorr_early=early, arrival_shift=shift,
                   backoff=int(rng.integers(0, 8)), symbols=4)
         job.stale = 1 if number in (9, 21) and not worst else 0
+        # M is exactly 1 on the periodic input, so a THR128 of one half puts
+        # it exactly on the low-metric boundary (2 THR128 = 1 is not low)
+        if number == TIE_JOB and not ref_ready:
+            job.thr128 = 0x8000
         if number in PSEUDO_PROBES and not worst and ref_ready:
             probe_pseudo_path(job, stream, ref)
         jobs.append(job)
