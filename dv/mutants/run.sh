@@ -69,7 +69,8 @@ EOF
       result="timeout"
     elif [[ $status -eq 0 ]]; then
       result="survived"
-    elif grep -E '^FAIL: ' "$log" | grep -q -v -E '^FAIL: [^ ]+ build'; then
+    elif grep -E '^FAIL: ' "$log" | grep -q -v -E '^FAIL: [^ ]+ build' ||
+        grep -q -E 'Assertion failed|%Fatal' "$log"; then
       result="killed"
     else
       result="error, exit status $status"
