@@ -159,21 +159,15 @@ module fmg_ram_1r1w #(
       end
     end
 
-    // Read select and hold
-    // The macros drive no defined data in cycles without a read, so we keep
-    // the last word ourselves to match the behavioural model. read_q needs
-    // no reset because it is rewritten every cycle.
-    logic              read_q;
+    // Read select
+    // The register-file macros hold their output between reads, so only the
+    // row of the last read is kept here.
     logic [ ROW_W-1:0] read_row_q;
+
     // The padding bits of the last tile column are never read
     /* verilator lint_off UNUSEDSIGNAL */
     logic [WIDE_W-1:0] selected_data;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic [ WIDTH-1:0] hold_q;
-
-    always_ff @(posedge clk) begin
-      read_q <= read_enable;
-    end
 
     always_ff @(posedge clk) begin
       if (read_enable) begin
@@ -182,14 +176,7 @@ module fmg_ram_1r1w #(
     end
 
     assign selected_data = row_read_data[read_row_q];
-
-    always_ff @(posedge clk) begin
-      if (read_q) begin
-        hold_q <= selected_data[WIDTH-1:0];
-      end
-    end
-
-    assign read_data = read_q ? selected_data[WIDTH-1:0] : hold_q;
+    assign read_data = selected_data[WIDTH-1:0];
 
   end else begin : g_model
     // A read of the address being written returns the old word, as the
