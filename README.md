@@ -78,6 +78,9 @@ Measured on this tree. Each figure names the command that produced it.
 | Dropped samples, 32 streams at 11 Msps | none over 200 frames each | none over 2 frames each (`load32`) | `make -C dv/tb test TESTS=load32` |
 | Line and branch coverage | 90% each | 99.3% lines, 98.9% branches, 47 of 53 cover points | `make coverage` |
 | Formal proofs | pass | 13 of 13 (bounds in `formal/README.rst`) | `make formal` |
+| Mutants | all killed, at most two waived | 28 killed, 2 waived with reasons, of 30 | `make mutants` |
+| Clock at the ASAP7 slow corner, after synthesis | 425 MHz (2,353 ps), no negative slack | worst setup slack -433.8 ps in the fine-timing engine (16 endpoints), every other unit met, worst hold slack +47.7 ps | `make synth` |
+| Size after synthesis, 32 streams, 16 bits | | 1,038,307 cells, 297,002 um2, 251 RAM macros | `make synth` |
 | Simulation speed | | 94,000 cycles/s at 1 stream, 45,000 at 8, 16,000 to 19,000 at 32 | `make -C dv/tb test` (`build/tb/results.txt`) |
 | Target run time | | about 4 minutes a part of 200 frames, 10 parts in 15 minutes on 3 cores | `dv/tb/targets.sh` |
 
@@ -138,5 +141,16 @@ test: the failing tests stay in the suite.
 - The fine-timing metric tree does 40-bit additions in one stage and the
   cross-correlation two 18-bit additions in one stage. Neither has been
   checked against the 425 MHz clock.
-- The full-size design has not been placed and routed (`make pnr`), and the
-  synthesized netlist has not been simulated from X in Icarus.
+- The fine-timing engine misses 425 MHz after synthesis by 433.8 ps on 16
+  endpoints (first attempt). The path runs from the metric state register
+  through a gate driving 49 loads to the read address of the 16 clean-copy
+  buffer macros, and registering that address is the planned fix. The
+  register file's APB read decode (+23.9 ps) and the equalizer's bank read
+  address (+84.6 ps) have little margin.
+- `make pnr` lays out one unit at reduced size from the same config and SDC,
+  by default `fmg_correlator` at `NUM_STREAMS=8`, because the full design is
+  far past 40,000 cells. It has not been run, and the synthesized netlist has
+  not been simulated from X in Icarus.
+- The output buffer keeps its pending FRAME headers (4,928 bits) in flops
+  outside the RAM wrappers, and the NCO sine tables are 16 kbit each, so
+  synthesis runs with `SYNTH_MEMORY_MAX_BITS` raised to 16,384.
