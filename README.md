@@ -67,22 +67,23 @@ SciPy and pytest) and then runs the command above. A test listed in
 
 ## Results
 
-Measured on this tree. Each figure names the command that produced it.
+Measured on this tree unless a row says otherwise. Each figure names the
+command that produced it.
 
 | Figure | Target | Measured | Command |
 |---|---|---|---|
-| RMS start error against the model, SUI-3, 10 dB | within 1 sample, 2,000 frames on each of 4 streams | design 14.738, model 14.747 samples, over 500 frames on each of 4 streams, before the plateau hold | `dv/tb/targets.sh target_sui3 0 9 3` |
-| Starts inside the ISI-free window, SUI-3, 10 dB | at least 99% | 97.58% (design and model alike) before the plateau hold; the model gives 99.85% with it | `dv/tb/targets.sh target_sui3 0 9 3`, `dv/model/stats.py` |
+| RMS start error against the model, SUI-3, 10 dB | within 1 sample, 2,000 frames on each of 4 streams | design 0.740, model 0.740 samples, over 500 frames on each of 4 streams | `dv/tb/targets.sh target_sui3 0 9 3` |
+| Starts inside the ISI-free window, SUI-3, 10 dB | at least 99% | 99.85% (1,996 of 2,000 frames found, design and model alike) | `dv/tb/targets.sh target_sui3 0 9 3` |
 | Decision latency under 32-stream load | one constant, no variation | every FRAME of `aligned32` and `load32` (64) at exactly 17,000 cycles | `make -C dv/tb test TESTS="aligned32 load32"` |
-| Residual CFO, SUI-3, 10 dB | at most 2% of the spacing | RMS 0.62%, worst frame 7.1% (fixed channel); the mobile case was not run at scale | `dv/tb/targets.sh target_sui3 0 9 3` |
+| Residual CFO, SUI-3, 10 dB | at most 2% of the spacing | RMS 0.445%, worst frame 3.0% (fixed channel); the mobile case was not run through the design at scale | `dv/tb/targets.sh target_sui3 0 9 3` |
 | Dropped samples, 32 streams at 11 Msps | none over 200 frames each | none over 2 frames each (`load32`) | `make -C dv/tb test TESTS=load32` |
-| Line and branch coverage | 90% each | 99.3% lines, 98.9% branches, 47 of 53 cover points | `make coverage` |
+| Line and branch coverage | 90% each | 99.3% lines, 98.9% branches, 47 of 53 cover points, on the RTL before the plateau hold | `make coverage` |
 | Formal proofs | pass | 13 of 13 (bounds in `formal/README.rst`) | `make formal` |
 | Mutants | all killed, at most two waived | 28 killed, 2 waived with reasons, of 30 | `make mutants` |
-| Clock at the ASAP7 slow corner, after synthesis | 425 MHz (2,353 ps), no negative slack | worst setup slack -433.8 ps in the fine-timing engine (16 endpoints), every other unit met, worst hold slack +47.7 ps | `make synth` |
+| Clock at the ASAP7 slow corner, after synthesis | 425 MHz (2,353 ps), no negative slack | worst setup slack -433.8 ps in the fine-timing engine (16 endpoints), every other unit met, worst hold slack +47.7 ps, on the RTL before the plateau hold and the CFO queue | `make synth` |
 | Size after synthesis, 32 streams, 16 bits | | 1,038,307 cells, 297,002 um2, 251 RAM macros | `make synth` |
 | Simulation speed | | 94,000 cycles/s at 1 stream, 45,000 at 8, 16,000 to 19,000 at 32 | `make -C dv/tb test` (`build/tb/results.txt`) |
-| Target run time | | about 4 minutes a part of 200 frames, 10 parts in 15 minutes on 3 cores | `dv/tb/targets.sh` |
+| Target run time | | about 4 minutes a part of 200 frames, 10 parts in 16 minutes on 3 cores | `dv/tb/targets.sh` |
 
 ## Known issues
 
@@ -101,20 +102,20 @@ test: the failing tests stay in the suite.
   equalized-carrier peak bound (about 45 LSB RMS and 450 LSB peak against 64
   and 256), because the FFT's fixed 1/16 scaling leaves a weak stream few
   bits. A block-floating-point FFT or an input gain per stream would fix it.
-- The SUI-3 target run was made before the plateau hold. It gave 97.58% of
-  starts inside the ISI-free window, design and model alike. The model gives
-  99.85% with the hold, and the design's run with it has not been repeated.
 - The target runs are shorter than the targets ask: 500 frames on each of 4
-  streams instead of 2,000, the mobile 277.8 Hz case not run at scale, and
-  the no-drop run at 32 x 11 Msps over 2 frames a stream instead of 200.
+  streams instead of 2,000, and the no-drop run at 32 x 11 Msps over 2
+  frames a stream instead of 200. The mobile 277.8 Hz case was run through
+  the model only (4 parts): 99.5% to 100% of starts ISI-free and a worst
+  residual CFO of 2.54%, which misses 2% in one frame.
 - Residual CFO misses 2% in single frames: the worst of 2,000 SUI-3 frames
-  was 7.1% (RMS 0.62%). The model traces the worst ones to misplaced first
-  peaks, which the plateau hold removes, and one deep fade at 3.0%.
-- In the SUI-3 target run about 100 of 7,879 SYMBOL records and about 30
-  FRAME quality fields differ from the model beyond the stated bounds. Most
-  are symbols whose faded pilots make the sign decision or the common phase
-  ambiguous, so that design and model settle differently. The model does not
-  yet flag such records the way it flags ambiguous starts.
+  was 3.0% (RMS 0.445%), a deep fade that the model also gives, so it is
+  limited by noise. The target is met as an RMS and missed per frame.
+- In the SUI-3 target run 84 of 7,947 SYMBOL records and 30 FRAME quality
+  fields (the metric level and the low flag) differ from the model beyond
+  the stated bounds. Most are symbols whose faded pilots make the sign
+  decision or the common phase ambiguous, so that design and model settle
+  differently. The model does not yet flag such records the way it flags
+  ambiguous starts, so `targets.sh` reports these parts as failing.
 - Six cover points are not hit, listed with reasons in
   `dv/coverage/known_shortfalls.txt` (a restart with work in flight at the top
   level, a flush on disable at the top level, a late decision at the top
