@@ -76,5 +76,8 @@ while read -r _ name reason; do
   fi
 done < <(grep '^FAIL: ' "$verdicts")
 
-echo "$passed passed, $failed failed"
+# Known failures are listed above and in the README, and only unexpected
+# ones count as failed in the closing line
+echo "$((failed - unexpected)) known failures listed in $known_list"
+echo "$passed passed, $unexpected failed" | tee "$build/summary.txt"
 [[ $unexpected -eq 0 ]]
