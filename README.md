@@ -58,7 +58,8 @@ make lint elab test coverage formal mutants
 | `make coverage` | line, branch and cover-point coverage over the unit and top-level tests |
 | `make formal` | SymbiYosys proofs of ordering, ownership and accounting at small sizes |
 | `make mutants` | the mutant table in `dv/mutants/table.rst`, deliberate one-line test bugs applied to copies |
-| `make synth` | ORFS synthesis on ASAP7 and a slow-corner timing report (not in CI) |
+| `make synth` | ORFS synthesis of the full design on ASAP7 and a slow-corner timing report (not in CI) |
+| `make pnr` | ORFS layout of one unit at reduced size from the same config and SDC, by default `fmg_correlator` at 8 streams, because the full design is far past 40,000 cells (not in CI) |
 | `dv/tb/targets.sh` | the long target runs, parts in parallel (not in CI) |
 
 CI runs `.ci/run`, which installs what is missing (Debian packages, NumPy,
