@@ -169,7 +169,7 @@ registers into its working set and sets the correlator start to the next
 sample, which clears the sums.
 
 The plateau ends only after 16 samples in a row below THR64 (the
-specification's ``PLATEAU_HOLD``). In a faded frame the lag-64 metric rises
+``PLATEAU_HOLD`` in ``fmg_pkg``). In a faded frame the lag-64 metric rises
 slowly through the threshold, often 70 to 140 samples before the end of
 section A, and a dip of a few samples under it would otherwise end the
 plateau there and place the first peak that far early. With the hold, the
