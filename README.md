@@ -78,7 +78,7 @@ command that produced it.
 | Decision latency under 32-stream load | one constant, no variation | every FRAME of `aligned32` and `load32` (64) at exactly 17,000 cycles | `make -C dv/tb test TESTS="aligned32 load32"` |
 | Residual CFO, SUI-3, 10 dB | at most 2% of the spacing | RMS 0.445%, worst frame 3.0% (fixed channel); the mobile case was not run through the design at scale | `dv/tb/targets.sh target_sui3 0 9 3` |
 | Dropped samples, 32 streams at 11 Msps | none over 200 frames each | none over 2 frames each (`load32`) | `make -C dv/tb test TESTS=load32` |
-| Line and branch coverage | 90% each | 99.3% lines, 98.9% branches, 47 of 53 cover points, on the RTL before the plateau hold | `make coverage` |
+| Line and branch coverage | 90% each | 99.3% lines, 98.9% branches, 46 of 53 cover points | `make coverage` |
 | Formal proofs | pass | 13 of 13 (bounds in `formal/README.rst`) | `make formal` |
 | Mutants | all killed, at most two waived | 28 killed, 2 waived with reasons, of 30 | `make mutants` |
 | Clock at the ASAP7 slow corner, after synthesis | 425 MHz (2,353 ps), no negative slack | worst setup slack -433.8 ps in the fine-timing engine (16 endpoints), every other unit met, worst hold slack +47.7 ps, on the RTL before the plateau hold and the CFO queue | `make synth` |
@@ -117,10 +117,11 @@ test: the failing tests stay in the suite.
   decision or the common phase ambiguous, so that design and model settle
   differently. The model does not yet flag such records the way it flags
   ambiguous starts, so `targets.sh` reports these parts as failing.
-- Six cover points are not hit, listed with reasons in
+- Seven cover points are not hit, listed with reasons in
   `dv/coverage/known_shortfalls.txt` (a restart with work in flight at the top
   level, a flush on disable at the top level, a late decision at the top
-  level, and three stale-item cases in the unit tests).
+  level, a restart while tracking at the top level, and three stale-item
+  cases in the unit tests).
 - Subcarriers +1 and -1 take `H(+-2)`, which leaves an error of about
   2 pi BACKOFF / 256 rad on them even on a clean channel. Interpolating
   across DC would remove it.
