@@ -253,6 +253,7 @@ module fmg_ft_decide
     ft_all_decision.cp_sel = ctx_q.job.cfg.cp_sel;
     ft_all_decision.symbols = ctx_q.job.cfg.symbols;
     ft_all_decision.frame_count = frame_count_q[stream];
+    ft_all_decision.rms_exponent = ctx_q.job.rms_exponent;
     if (found_q) begin
       ft_all_decision.start_index = start_index_q;
       ft_all_decision.window_index = window_index_q;

@@ -209,6 +209,7 @@ package fmg_pkg;
     cp_sel_e                  cp_sel;
     logic [SYMBOLS_W-1:0]     symbols;
     logic [FRAME_COUNT_W-1:0] frame_count;
+    logic signed [5:0]        rms_exponent;
   } decision_t;
 
   // Window kinds through the FFT
