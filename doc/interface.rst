@@ -340,7 +340,8 @@ From the section-B window, with ``X(k)`` the preamble table entry:
 
    H(k)   = Y(k) conj(X(k)) / |X(k)|^2                    even used k
    H(k)   = (H(k-1) + H(k+1)) / 2                         odd k, 3 <= |k| <= 99
-   H(+-1) = H(+-2)
+   H(+1)  = (H(-2) + 3 H(+2)) / 4
+   H(-1)  = (3 H(-2) + H(+2)) / 4
    sigma2 = (1/100) sum_{odd used k} |Y(k)|^2
    rel(k) = min(65535, round(16 |H(k)|^2 / sigma2))       65535 when sigma2 = 0
 
@@ -466,7 +467,7 @@ Global registers
 Offset    Name         Access Fields (reset value)
 ========= ============ ====== ============================================================
 0x0000    ID           RO     0x464D4701
-0x0004    PARAMS       RO     [5:0] NUM_STREAMS, [12:8] SAMPLE_W, [31:16] 1062 (17,000 / 16)
+0x0004    PARAMS       RO     [5:0] NUM_STREAMS, [12:8] SAMPLE_W, [31:16] 1625 (26,000 / 16)
 0x0008    CONTROL      W1     [0] BUILD: run the inverse FFT of the table (reads 0)
 0x000C    STATUS       RO     [0] IDLE (1), [1] BUILD_PENDING (0), [2] REF_READY (0)
 0x0010    IRQ_STATUS   W1C    sticky event bits, below (0)
@@ -500,7 +501,8 @@ Offset Name       Access Fields (reset value)
 0x00   CONFIG     RW     [1:0] CP_SEL (0), [2] PSEUDO_ENABLE (1), [5:4] ALPHA_SHIFT (1),
                          [14:8] LAMBDA (33), [21:16] SEARCH_HALF S (32), [30:24] XCORR_EARLY E (32)
 0x04   THRESHOLD  RW     [15:0] THR64 (0x6000), [31:16] THR128 (0x4000), both Q0.16
-0x08   PLACEMENT  RW     [2:0] ARRIVAL_SHIFT (2), [13:8] BACKOFF (4), [23:16] SYMBOLS (4)
+0x08   PLACEMENT  RW     [2:0] ARRIVAL_SHIFT (2), [13:8] BACKOFF (4), [23:16] SYMBOLS (4),
+                         [31:24] FAR_REACH (224)
 0x0C   STATE      RO     [2:0] state, [11:8] epoch
 0x40+4c COUNTER c RC     32-bit wrapping counters, below; any write clears
 ====== ========== ====== ===================================================================
@@ -508,7 +510,8 @@ Offset Name       Access Fields (reset value)
 CP_SEL 0 to 3 is a prefix of 1/4, 1/8, 1/16, 1/32. SEARCH_HALF above 32
 acts as 32, XCORR_EARLY above 48 acts as 48 and SYMBOLS above 200 acts
 as 200 (the derotation phase is counted over at most 65,536 samples of a
-frame). ALPHA_SHIFT 0 to 3 scales
+frame). FAR_REACH above 224 acts as 224, and a value at or below
+XCORR_EARLY turns the far-path scan off. ALPHA_SHIFT 0 to 3 scales
 the pseudo-path by 1, 1/2, 1/4 or 1/8. SYMBOLS counts the symbols read after
 the preamble, the FCH included.
 
