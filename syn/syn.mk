@@ -11,9 +11,10 @@ SYN_FULL := $(SYN_BUILD)/full
 SYN_FULL_RESULTS := $(SYN_FULL)/results/asap7/fmg_ofdmrx/base
 SYN_FULL_REPORTS := $(SYN_FULL)/reports/asap7/fmg_ofdmrx/base
 
-# Layout build of one unit at reduced size, see the README
+# Layout build of one unit at reduced size, see the README. The flow takes
+# the parameters as a Tcl list of names and values.
 PNR_TOP ?= fmg_correlator
-PNR_PARAMS ?= NUM_STREAMS=8
+PNR_PARAMS ?= NUM_STREAMS 8
 PNR_VARIANT ?= pnr_corr_s8
 SYN_PNR := $(SYN_BUILD)/$(PNR_VARIANT)
 
