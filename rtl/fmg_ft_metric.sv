@@ -192,48 +192,114 @@ module fmg_ft_metric
 
   logic                                                         slide_sample;
   logic                                                         slide_last;
-  logic          [     WORD_W-1:0]                              init_word_b;
-  logic          [     WORD_W-1:0]                              slide_word;
   logic          [            1:0]                              slide_lane;
   logic                                                         init_issue;
 
+  // Read addresses, registered one cycle ahead of their use
+  metric_state_e                                                state_d;
+  logic          [     WORD_W-1:0]                              word_d;
+  logic          [            1:0]                              phase_d;
+  logic          [     WORD_W-1:0]                              next_word;
+  logic                                                         read_d;
+  logic          [            1:0][  WORD_W-1:0]                clean_word_d;
+  logic          [            1:0][  WORD_W-1:0]                pseudo_word_d;
+  logic                                                         read_q;
+  logic          [            1:0][  WORD_W-1:0]                clean_word_q;
+  logic          [            1:0][  WORD_W-1:0]                pseudo_word_q;
 
   // Read sequencing
-  assign init_word_b  = word_q;
   assign init_issue   = state_q == METRIC_INIT;
-  assign slide_word   = word_q + 1'b1;
   assign slide_sample = state_q == METRIC_SLIDE && !prefetch_q;
   assign slide_last   = slide_sample && phase_q == 2'd3 && count_q == '0;
   assign slide_lane   = phase_q;
 
+  // Next state, word and phase
   always_comb begin
-    clean_read  = '0;
-    pseudo_read = '0;
-    clean_word  = '0;
-    pseudo_word = '0;
-    if (state_q == METRIC_INIT) begin
-      clean_read     = 2'b11;
-      pseudo_read    = 2'b11;
-      clean_word[0]  = init_word_b - WORD_W'(64) - WORD_W'(cp_words);
-      clean_word[1]  = init_word_b - WORD_W'(96) - WORD_W'(cp_words);
-      pseudo_word[0] = init_word_b;
-      pseudo_word[1] = init_word_b - WORD_W'(32);
-    end else if (state_q == METRIC_SLIDE && phase_q == 2'd0) begin
-      clean_read     = 2'b11;
-      pseudo_read    = 2'b11;
-      clean_word[0]  = slide_word - WORD_W'(64) - WORD_W'(cp_words);
-      clean_word[1]  = slide_word - WORD_W'(96) - WORD_W'(cp_words);
-      pseudo_word[0] = slide_word;
-      pseudo_word[1] = slide_word - WORD_W'(32);
-    end else if (state_q == METRIC_SLIDE && phase_q == 2'd1) begin
-      clean_read     = 2'b11;
-      pseudo_read    = 2'b11;
-      clean_word[0]  = slide_word - WORD_W'(96) - WORD_W'({cp_words, 1'b0});
-      clean_word[1]  = slide_word - WORD_W'(128) - WORD_W'({cp_words, 1'b0});
-      pseudo_word[0] = slide_word - WORD_W'(32) - WORD_W'(cp_words);
-      pseudo_word[1] = slide_word - WORD_W'(64) - WORD_W'(cp_words);
+    state_d = state_q;
+    word_d  = word_q;
+    phase_d = phase_q;
+    unique case (state_q)
+      METRIC_IDLE: begin
+        if (start) begin
+          state_d = METRIC_INIT;
+          word_d  = WORD_W'(slide_pos[POS_W-1:2]) - WORD_W'(32) - WORD_W'(cp_words);
+        end
+      end
+      METRIC_INIT: begin
+        word_d = word_q + 1'b1;
+        if (count_q == '0) begin
+          state_d = METRIC_SLIDE;
+          word_d  = WORD_W'(slide_pos[POS_W-1:2]) - 1'b1;
+          phase_d = '0;
+        end
+      end
+      METRIC_SLIDE: begin
+        phase_d = phase_q + 1'b1;
+        if (phase_q == 2'd3) begin
+          word_d = word_q + 1'b1;
+          if (slide_last) begin
+            state_d = METRIC_DRAIN;
+          end
+        end
+      end
+      METRIC_DRAIN: begin
+        if (tag_q15.valid && tag_q15.last) begin
+          state_d = METRIC_MERGE;
+        end
+      end
+      METRIC_MERGE: state_d = METRIC_CHOOSE;
+      METRIC_CHOOSE: state_d = METRIC_THRESHOLD;
+      METRIC_THRESHOLD: state_d = METRIC_DECIDE;
+      METRIC_DECIDE: state_d = METRIC_IDLE;
+      default: state_d = METRIC_IDLE;
+    endcase
+  end
+
+  // Buffer addresses for the next state
+  always_comb begin
+    read_d        = '0;
+    clean_word_d  = '0;
+    pseudo_word_d = '0;
+    next_word     = word_d + 1'b1;
+    if (state_d == METRIC_INIT) begin
+      read_d           = 1'b1;
+      clean_word_d[0]  = word_d - WORD_W'(64) - WORD_W'(cp_words);
+      clean_word_d[1]  = word_d - WORD_W'(96) - WORD_W'(cp_words);
+      pseudo_word_d[0] = word_d;
+      pseudo_word_d[1] = word_d - WORD_W'(32);
+    end else if (state_d == METRIC_SLIDE && phase_d == 2'd0) begin
+      read_d           = 1'b1;
+      clean_word_d[0]  = next_word - WORD_W'(64) - WORD_W'(cp_words);
+      clean_word_d[1]  = next_word - WORD_W'(96) - WORD_W'(cp_words);
+      pseudo_word_d[0] = next_word;
+      pseudo_word_d[1] = next_word - WORD_W'(32);
+    end else if (state_d == METRIC_SLIDE && phase_d == 2'd1) begin
+      read_d           = 1'b1;
+      clean_word_d[0]  = next_word - WORD_W'(96) - WORD_W'({cp_words, 1'b0});
+      clean_word_d[1]  = next_word - WORD_W'(128) - WORD_W'({cp_words, 1'b0});
+      pseudo_word_d[0] = next_word - WORD_W'(32) - WORD_W'(cp_words);
+      pseudo_word_d[1] = next_word - WORD_W'(64) - WORD_W'(cp_words);
     end
   end
+
+  // The buffer macros' address pins fan out to eight tiles each, so they
+  // are driven straight from these flops and never from the state decode.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_q        <= 1'b0;
+      clean_word_q  <= '0;
+      pseudo_word_q <= '0;
+    end else begin
+      read_q        <= read_d;
+      clean_word_q  <= clean_word_d;
+      pseudo_word_q <= pseudo_word_d;
+    end
+  end
+
+  assign clean_read  = {2{read_q}};
+  assign pseudo_read = {2{read_q}};
+  assign clean_word  = clean_word_q;
+  assign pseudo_word = pseudo_word_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -248,6 +314,9 @@ module fmg_ft_metric
       first_issue_q <= 1'b0;
       fetch_q       <= '0;
     end else begin
+      state_q       <= state_d;
+      word_q        <= word_d;
+      phase_q       <= phase_d;
       init_issue_q  <= init_issue;
       init_first_q  <= first_issue_q;
       first_issue_q <= 1'b0;
@@ -255,26 +324,19 @@ module fmg_ft_metric
       unique case (state_q)
         METRIC_IDLE: begin
           if (start) begin
-            state_q       <= METRIC_INIT;
             count_q       <= 6'(7'd31 + 7'(cp_words));
-            word_q        <= WORD_W'(slide_pos[POS_W-1:2]) - WORD_W'(32) - WORD_W'(cp_words);
             first_issue_q <= 1'b1;
           end
         end
         METRIC_INIT: begin
-          word_q  <= word_q + 1'b1;
           count_q <= count_q - 1'b1;
           if (count_q == '0) begin
-            state_q    <= METRIC_SLIDE;
-            word_q     <= WORD_W'(slide_pos[POS_W-1:2]) - 1'b1;
-            phase_q    <= '0;
             prefetch_q <= 1'b1;
             pos_q      <= slide_pos;
             count_q    <= 6'((last_pos - slide_pos) >> 2);
           end
         end
         METRIC_SLIDE: begin
-          phase_q <= phase_q + 1'b1;
           if (phase_q == 2'd0) begin
             fetch_q[0] <= 1'b1;
           end
@@ -282,26 +344,13 @@ module fmg_ft_metric
             pos_q <= pos_q + 1'b1;
           end
           if (phase_q == 2'd3) begin
-            word_q     <= word_q + 1'b1;
             prefetch_q <= 1'b0;
             if (!prefetch_q) begin
               count_q <= count_q - 1'b1;
             end
-            if (slide_last) begin
-              state_q <= METRIC_DRAIN;
-            end
           end
         end
-        METRIC_DRAIN: begin
-          if (tag_q15.valid && tag_q15.last) begin
-            state_q <= METRIC_MERGE;
-          end
-        end
-        METRIC_MERGE: state_q <= METRIC_CHOOSE;
-        METRIC_CHOOSE: state_q <= METRIC_THRESHOLD;
-        METRIC_THRESHOLD: state_q <= METRIC_DECIDE;
-        METRIC_DECIDE: state_q <= METRIC_IDLE;
-        default: state_q <= METRIC_IDLE;
+        default: ;
       endcase
     end
   end
