@@ -37,8 +37,8 @@ module fmg_ft_metric
 
   localparam int unsigned PROD_A_W = 2 * SAMPLE_W_MAX;
   localparam int unsigned PROD_B_W = 2 * PSEUDO_W;
-  localparam int unsigned TERM_W = PROD_B_W + 2;
   localparam int unsigned ACC_HI_W = ACC_W - ACC_LO_W;
+  localparam int unsigned HIGH_W = DELTA_W - ACC_LO_W;
   localparam int unsigned SHIFT_W = 6;
   localparam int unsigned SQUARE_W = 2 * MANT_W;
   localparam int unsigned RATIO_W = SQUARE_W + 1;
@@ -63,6 +63,12 @@ module fmg_ft_metric
     logic             last;
     logic [POS_W-1:0] pos;
   } tag_t;
+
+  // Low half of a tree sum with its carry out
+  typedef struct packed {
+    logic                carry;
+    logic [ACC_LO_W-1:0] low;
+  } low_t;
 
   typedef struct packed {
     logic              valid;
@@ -111,30 +117,28 @@ module fmg_ft_metric
   logic signed   [   PROD_B_W-1:0]                              b_re2_q1        [BUF_LANES];
   logic signed   [   PROD_B_W-1:0]                              b_im2_q1        [BUF_LANES];
 
+  // Tree sums, indexed re, im, energy, low half a stage ahead of the high
   tag_t                                                         tag_q2;
   logic                                                         slide_q2;
-  logic signed   [     TERM_W-1:0]                              a_re_q2         [BUF_LANES];
-  logic signed   [     TERM_W-1:0]                              a_im_q2         [BUF_LANES];
-  logic signed   [     TERM_W-1:0]                              a_energy_q2     [BUF_LANES];
-  logic signed   [     TERM_W-1:0]                              b_re_q2         [BUF_LANES];
-  logic signed   [     TERM_W-1:0]                              b_im_q2         [BUF_LANES];
-  logic signed   [     TERM_W-1:0]                              b_energy_q2     [BUF_LANES];
+  low_t          [            2:0]                              a_low_q2        [BUF_LANES];
+  low_t          [            2:0]                              b_low_q2        [BUF_LANES];
+  logic          [            2:0][         1:0][   HIGH_W-1:0] a_high_q2       [BUF_LANES];
+  logic          [            2:0][         1:0][   HIGH_W-1:0] b_high_q2       [BUF_LANES];
 
   tag_t                                                         tag_q3;
   logic                                                         slide_q3;
-  logic signed   [    DELTA_W-1:0]                              re_q3           [BUF_LANES];
-  logic signed   [    DELTA_W-1:0]                              im_q3           [BUF_LANES];
-  logic signed   [    DELTA_W-1:0]                              energy_q3       [BUF_LANES];
+  low_t          [            2:0]                              low_q3          [BUF_LANES];
+  logic          [            2:0][  HIGH_W-1:0]                a_high_q3       [BUF_LANES];
+  logic          [            2:0][  HIGH_W-1:0]                b_high_q3       [BUF_LANES];
 
   tag_t                                                         tag_q4;
-  logic signed   [            1:0][ DELTA_W-1:0]                re_q4;
-  logic signed   [            1:0][ DELTA_W-1:0]                im_q4;
-  logic signed   [            1:0][ DELTA_W-1:0]                energy_q4;
+  logic                                                         slide_q4;
+  low_t          [            1:0][         2:0]                low_q4;
+  logic          [            2:0][  HIGH_W-1:0]                high_q4         [BUF_LANES];
 
   tag_t                                                         tag_q5;
-  logic signed   [    DELTA_W-1:0]                              re_q5;
-  logic signed   [    DELTA_W-1:0]                              im_q5;
-  logic signed   [    DELTA_W-1:0]                              energy_q5;
+  low_t          [            2:0]                              low_q5;
+  logic          [            1:0][         2:0][   HIGH_W-1:0] high_q5;
 
   // Split accumulator
   tag_t                                                         tag_q6;
@@ -456,69 +460,117 @@ module fmg_ft_metric
     end
   end
 
-  // Terms, then one delta a cycle
+  // Split adders for the tree
+  function automatic low_t add_low(logic [ACC_LO_W-1:0] left, logic [ACC_LO_W-1:0] right,
+                                   logic subtract);
+    return low_t'({1'b0, left} + {1'b0, subtract ? ~right : right} + (ACC_LO_W + 1)'(subtract));
+  endfunction
+
+  function automatic logic [HIGH_W-1:0] add_high(logic [HIGH_W-1:0] left, logic [HIGH_W-1:0] right,
+                                                 logic carry, logic subtract);
+    return left + (subtract ? ~right : right) + HIGH_W'(carry);
+  endfunction
+
+  function automatic logic [HIGH_W-1:0] product_high(logic signed [PROD_B_W-1:0] product);
+    return HIGH_W'(product >>> ACC_LO_W);
+  endfunction
+
+  // The 40-bit tree adds are cut at the accumulator's carry point. Each stage
+  // adds the low halves of its own level and the high halves of the level
+  // before, so the tree keeps its latency and the high half of the last level
+  // lands beside the accumulator's low add.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag_q2      <= '0;
-      slide_q2    <= 1'b0;
-      a_re_q2     <= '{default: '0};
-      a_im_q2     <= '{default: '0};
-      a_energy_q2 <= '{default: '0};
-      b_re_q2     <= '{default: '0};
-      b_im_q2     <= '{default: '0};
-      b_energy_q2 <= '{default: '0};
-      tag_q3      <= '0;
-      slide_q3    <= 1'b0;
-      re_q3       <= '{default: '0};
-      im_q3       <= '{default: '0};
-      energy_q3   <= '{default: '0};
-      tag_q4      <= '0;
-      re_q4       <= '0;
-      im_q4       <= '0;
-      energy_q4   <= '0;
-      tag_q5      <= '0;
-      re_q5       <= '0;
-      im_q5       <= '0;
-      energy_q5   <= '0;
+      tag_q2    <= '0;
+      slide_q2  <= 1'b0;
+      a_low_q2  <= '{default: '0};
+      b_low_q2  <= '{default: '0};
+      a_high_q2 <= '{default: '0};
+      b_high_q2 <= '{default: '0};
+      tag_q3    <= '0;
+      slide_q3  <= 1'b0;
+      low_q3    <= '{default: '0};
+      a_high_q3 <= '{default: '0};
+      b_high_q3 <= '{default: '0};
+      tag_q4    <= '0;
+      slide_q4  <= 1'b0;
+      low_q4    <= '0;
+      high_q4   <= '{default: '0};
+      tag_q5    <= '0;
+      low_q5    <= '0;
+      high_q5   <= '0;
     end else begin
+      // Terms
       tag_q2   <= tag_q1;
       slide_q2 <= slide_q1;
       for (int lane = 0; lane < BUF_LANES; lane++) begin
-        a_re_q2[lane]     <= TERM_W'(a_rr_q1[lane]) + TERM_W'(a_ii_q1[lane]);
-        a_im_q2[lane]     <= TERM_W'(a_ir_q1[lane]) - TERM_W'(a_ri_q1[lane]);
-        a_energy_q2[lane] <= TERM_W'(a_re2_q1[lane]) + TERM_W'(a_im2_q1[lane]);
-        b_re_q2[lane]     <= TERM_W'(b_rr_q1[lane]) + TERM_W'(b_ii_q1[lane]);
-        b_im_q2[lane]     <= TERM_W'(b_ir_q1[lane]) - TERM_W'(b_ri_q1[lane]);
-        b_energy_q2[lane] <= TERM_W'(b_re2_q1[lane]) + TERM_W'(b_im2_q1[lane]);
+        a_low_q2[lane][0] <= add_low(
+            a_rr_q1[lane][ACC_LO_W-1:0], a_ii_q1[lane][ACC_LO_W-1:0], 1'b0
+        );
+        a_low_q2[lane][1] <= add_low(
+            a_ir_q1[lane][ACC_LO_W-1:0], a_ri_q1[lane][ACC_LO_W-1:0], 1'b1
+        );
+        a_low_q2[lane][2] <= add_low(
+            a_re2_q1[lane][ACC_LO_W-1:0], a_im2_q1[lane][ACC_LO_W-1:0], 1'b0
+        );
+        b_low_q2[lane][0] <= add_low(
+            b_rr_q1[lane][ACC_LO_W-1:0], b_ii_q1[lane][ACC_LO_W-1:0], 1'b0
+        );
+        b_low_q2[lane][1] <= add_low(
+            b_ir_q1[lane][ACC_LO_W-1:0], b_ri_q1[lane][ACC_LO_W-1:0], 1'b1
+        );
+        b_low_q2[lane][2] <= add_low(
+            b_re2_q1[lane][ACC_LO_W-1:0], b_im2_q1[lane][ACC_LO_W-1:0], 1'b0
+        );
+        a_high_q2[lane][0] <= {
+          product_high(PROD_B_W'(a_rr_q1[lane])), product_high(PROD_B_W'(a_ii_q1[lane]))
+        };
+        a_high_q2[lane][1] <= {
+          product_high(PROD_B_W'(a_ir_q1[lane])), product_high(PROD_B_W'(a_ri_q1[lane]))
+        };
+        a_high_q2[lane][2] <= {
+          product_high(PROD_B_W'(a_re2_q1[lane])), product_high(PROD_B_W'(a_im2_q1[lane]))
+        };
+        b_high_q2[lane][0] <= {product_high(b_rr_q1[lane]), product_high(b_ii_q1[lane])};
+        b_high_q2[lane][1] <= {product_high(b_ir_q1[lane]), product_high(b_ri_q1[lane])};
+        b_high_q2[lane][2] <= {product_high(b_re2_q1[lane]), product_high(b_im2_q1[lane])};
       end
 
+      // Clean plus pseudo copy
       tag_q3   <= tag_q2;
       slide_q3 <= slide_q2;
       for (int lane = 0; lane < BUF_LANES; lane++) begin
-        re_q3[lane]     <= DELTA_W'(a_re_q2[lane]) + DELTA_W'(b_re_q2[lane]);
-        im_q3[lane]     <= DELTA_W'(a_im_q2[lane]) + DELTA_W'(b_im_q2[lane]);
-        energy_q3[lane] <= DELTA_W'(a_energy_q2[lane]) + DELTA_W'(b_energy_q2[lane]);
+        for (int sum = 0; sum < 3; sum++) begin
+          low_q3[lane][sum] <= add_low(a_low_q2[lane][sum].low, b_low_q2[lane][sum].low, 1'b0);
+          a_high_q3[lane][sum] <= add_high(
+              a_high_q2[lane][sum][1], a_high_q2[lane][sum][0], a_low_q2[lane][sum].carry, sum == 1
+          );
+          b_high_q3[lane][sum] <= add_high(
+              b_high_q2[lane][sum][1], b_high_q2[lane][sum][0], b_low_q2[lane][sum].carry, sum == 1
+          );
+        end
       end
 
       // Unit 1 carries the leaving terms while sliding
-      tag_q4 <= tag_q3;
-      if (slide_q3) begin
-        re_q4[0]     <= re_q3[0] - re_q3[1];
-        im_q4[0]     <= im_q3[0] - im_q3[1];
-        energy_q4[0] <= energy_q3[0] - energy_q3[1];
-      end else begin
-        re_q4[0]     <= re_q3[0] + re_q3[1];
-        im_q4[0]     <= im_q3[0] + im_q3[1];
-        energy_q4[0] <= energy_q3[0] + energy_q3[1];
+      tag_q4   <= tag_q3;
+      slide_q4 <= slide_q3;
+      for (int sum = 0; sum < 3; sum++) begin
+        low_q4[0][sum] <= add_low(low_q3[0][sum].low, low_q3[1][sum].low, slide_q3);
+        low_q4[1][sum] <= add_low(low_q3[2][sum].low, low_q3[3][sum].low, 1'b0);
+        for (int lane = 0; lane < BUF_LANES; lane++) begin
+          high_q4[lane][sum] <=
+              add_high(a_high_q3[lane][sum], b_high_q3[lane][sum], low_q3[lane][sum].carry, 1'b0);
+        end
       end
-      re_q4[1]     <= re_q3[2] + re_q3[3];
-      im_q4[1]     <= im_q3[2] + im_q3[3];
-      energy_q4[1] <= energy_q3[2] + energy_q3[3];
 
-      tag_q5       <= tag_q4;
-      re_q5        <= re_q4[0] + re_q4[1];
-      im_q5        <= im_q4[0] + im_q4[1];
-      energy_q5    <= energy_q4[0] + energy_q4[1];
+      tag_q5 <= tag_q4;
+      for (int sum = 0; sum < 3; sum++) begin
+        low_q5[sum] <= add_low(low_q4[0][sum].low, low_q4[1][sum].low, 1'b0);
+        high_q5[0][sum] <= add_high(
+            high_q4[0][sum], high_q4[1][sum], low_q4[0][sum].carry, slide_q4
+        );
+        high_q5[1][sum] <= add_high(high_q4[2][sum], high_q4[3][sum], low_q4[1][sum].carry, 1'b0);
+      end
     end
   end
 
@@ -536,17 +588,13 @@ module fmg_ft_metric
       tag_q6 <= tag_q5;
       if (tag_q5.valid) begin
         for (int sum = 0; sum < 3; sum++) begin
-          logic signed [DELTA_W-1:0] delta;
-          logic        [ ACC_LO_W:0] low_sum;
-          unique case (sum)
-            0: delta = re_q5;
-            1: delta = im_q5;
-            default: delta = energy_q5;
-          endcase
-          low_sum = (tag_q5.clear ? '0 : {1'b0, low_q6[sum]}) + {1'b0, delta[ACC_LO_W-1:0]};
+          logic [ACC_LO_W:0] low_sum;
+          logic [HIGH_W-1:0] high_delta;
+          low_sum = (tag_q5.clear ? '0 : {1'b0, low_q6[sum]}) + {1'b0, low_q5[sum].low};
+          high_delta = add_high(high_q5[0][sum], high_q5[1][sum], low_q5[sum].carry, 1'b0);
           low_q6[sum]        <= low_sum[ACC_LO_W-1:0];
           carry_q6[sum]      <= low_sum[ACC_LO_W];
-          high_delta_q6[sum] <= ACC_HI_W'(delta >>> ACC_LO_W);
+          high_delta_q6[sum] <= ACC_HI_W'($signed(high_delta));
         end
       end
 
