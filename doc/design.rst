@@ -89,6 +89,15 @@ scan then finds the first arrival. The fraction and the metric level are
 found by bit-serial compares, so no divider is needed. A job takes about
 250 cycles, and 272 at the largest search and reach.
 
+The metric's adder tree and running sums are 40 and 44 bits wide, so every
+add is cut at bit 22. A stage adds the low halves of its own level and the
+high halves of the level before, with their carry, which leaves the tree's
+high halves one stage behind. They meet the accumulator's low add, and the
+latency is that of an unsplit tree. The metric's buffer read addresses come
+straight from flops, because each address bit drives eight buffer macros.
+We compute them from the next state, a cycle early, so every read still
+takes place in the cycle of the state that asks for it.
+
 FFT
 ---
 
