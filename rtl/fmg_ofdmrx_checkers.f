@@ -6,6 +6,7 @@ rtl/fmg_fft_reorder_checker.sv
 rtl/fmg_fine_timing_checker.sv
 rtl/fmg_ft_snapshot_checker.sv
 rtl/fmg_history_checker.sv
+rtl/fmg_history_read_checker.sv
 rtl/fmg_ingress_checker.sv
 rtl/fmg_nco_lane_checker.sv
 rtl/fmg_out_buf_checker.sv

@@ -1,0 +1,113 @@
+// History entries kept by the fine-timing snapshot, checked against a shadow
+// of every sample written
+//
+// The shadow is indexed by each stream's write count modulo twice the history
+// span, so an entry the snapshot holds is still there for a few cycles after
+// the history itself has overwritten it.
+module fmg_history_read_checker
+  import fmg_pkg::*;
+  import fmg_ft_pkg::*;
+#(
+    parameter int unsigned COUNT_W = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input hist_addr_t   sched_hist_write,
+    input hist_column_t sched_hist_write_column,
+
+    input logic         [ STREAM_W-1:0]              snapshot_stream,
+    input logic         [  INDEX_W-1:0]              snapshot_base,
+    input logic         [BUF_LANES-1:0][COUNT_W-1:0] lane_count,
+    input logic signed  [          7:0]              lane_entry     [BUF_LANES],
+    input logic         [BUF_LANES-1:0][  POS_W-1:0] lane_pos,
+    input hist_column_t [BUF_LANES-1:0]              lane_column
+);
+
+  localparam int unsigned SHADOW_DEPTH = 2 * HIST_SPAN;
+  localparam int unsigned SHADOW_W = $clog2(SHADOW_DEPTH);
+
+  typedef struct {
+    int unsigned          generation;
+    logic [INDEX_W-1:0]   index;
+    logic [TIME_LO_W-1:0] time_lo;
+    logic [CYCLE_W-1:0]   arrival;
+  } shadow_t;
+
+  // Generation 0 marks a slot never written since simulation start
+  int unsigned               generation = 1;
+  logic        [INDEX_W-1:0] written        [NUM_SLOTS];
+  shadow_t                   shadow         [NUM_SLOTS] [SHADOW_DEPTH];
+
+  always @(negedge rst_n) begin
+    generation <= generation + 1;
+  end
+
+  // Shadow of the write-back, newest entry first
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written <= '{default: '0};
+    end else if (sched_hist_write.valid) begin
+      automatic int unsigned stream = sched_hist_write.stream;
+      automatic int unsigned slot = written[stream][SHADOW_W-1:0];
+      shadow[stream][slot].generation <= generation;
+      shadow[stream][slot].index      <= written[stream];
+      shadow[stream][slot].time_lo    <= sched_hist_write_column[0].time_lo;
+      shadow[stream][slot].arrival    <= sched_hist_write_column[0].arrival;
+      written[stream]                 <= written[stream] + 1'b1;
+    end
+  end
+
+  // Entries the lane writers keep
+  for (genvar lane = 0; lane < BUF_LANES; lane++) begin : g_lane
+    logic                      kept;
+    logic        [INDEX_W-1:0] index;
+    hist_entry_t               entry;
+    shadow_t                   expected;
+
+    assign kept = lane_count[lane] != '0 && lane_entry[lane] >= 0 &&
+        lane_entry[lane] < 8'(HIST_DEPTH);
+    assign index = snapshot_base + INDEX_W'(lane_pos[lane]);
+    assign entry = lane_column[lane][lane_entry[lane][HIST_DEPTH_W-1:0]];
+    assign expected = shadow[snapshot_stream][index[SHADOW_W-1:0]];
+
+    a_kept_entry_written :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        kept |-> expected.generation == generation && expected.index == index)
+    else
+      $error(
+          "history read: stream %0d lane %0d keeps index %0h, which was not written",
+          snapshot_stream,
+          lane,
+          index
+      );
+
+    a_kept_entry_matches :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        kept |-> entry.time_lo == expected.time_lo && entry.arrival == expected.arrival)
+    else
+      $error(
+          "history read: stream %0d index %0h kept time %0h arrival %0h, written %0h %0h",
+          snapshot_stream,
+          index,
+          entry.time_lo,
+          entry.arrival,
+          expected.time_lo,
+          expected.arrival
+      );
+  end
+
+endmodule
+
+bind fmg_ofdmrx fmg_history_read_checker u_history_read_checker (
+    .clk                    (clk),
+    .rst_n                  (rst_sync_n),
+    .sched_hist_write       (sched_hist_write),
+    .sched_hist_write_column(sched_hist_write_column),
+    .snapshot_stream        (u_fine_timing.u_snapshot.ctx_q.job.stream),
+    .snapshot_base          (u_fine_timing.u_snapshot.ctx_q.base),
+    .lane_count             (u_fine_timing.u_snapshot.lane_count_q),
+    .lane_entry             (u_fine_timing.u_snapshot.entry_q),
+    .lane_pos               (u_fine_timing.u_snapshot.lane_pos_q),
+    .lane_column            (u_fine_timing.u_snapshot.column_q)
+);
