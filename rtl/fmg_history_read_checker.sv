@@ -8,13 +8,17 @@ module fmg_history_read_checker
   import fmg_pkg::*;
   import fmg_ft_pkg::*;
 #(
-    parameter int unsigned COUNT_W = 4
+    parameter int unsigned SAMPLE_W = 16,
+    parameter int unsigned COUNT_W  = 4
 ) (
     input logic clk,
     input logic rst_n,
 
+    // Only the stream and the new entry 0 are needed
+    /* verilator lint_off UNUSEDSIGNAL */
     input hist_addr_t   sched_hist_write,
     input hist_column_t sched_hist_write_column,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input logic         [ STREAM_W-1:0]              snapshot_stream,
     input logic         [  INDEX_W-1:0]              snapshot_base,
@@ -26,16 +30,21 @@ module fmg_history_read_checker
 
   localparam int unsigned SHADOW_DEPTH = 2 * HIST_SPAN;
   localparam int unsigned SHADOW_W = $clog2(SHADOW_DEPTH);
+  localparam logic [SAMPLE_W_MAX-1:0] KEPT_BITS = ~SAMPLE_W_MAX'((1 << (SAMPLE_W_MAX - SAMPLE_W)) - 1);
 
   typedef struct {
     int unsigned          generation;
     logic [INDEX_W-1:0]   index;
+    cplx16_t sample;
     logic [TIME_LO_W-1:0] time_lo;
     logic [CYCLE_W-1:0]   arrival;
   } shadow_t;
 
-  // Generation 0 marks a slot never written since simulation start
+  // Generation 0 marks a slot not written since simulation start, and the
+  // generation steps at every reset
+  /* verilator lint_off PROCASSINIT */
   int unsigned               generation = 1;
+  /* verilator lint_on PROCASSINIT */
   logic        [INDEX_W-1:0] written        [NUM_SLOTS];
   shadow_t                   shadow         [NUM_SLOTS] [SHADOW_DEPTH];
 
@@ -48,10 +57,12 @@ module fmg_history_read_checker
     if (!rst_n) begin
       written <= '{default: '0};
     end else if (sched_hist_write.valid) begin
-      automatic int unsigned stream = sched_hist_write.stream;
-      automatic int unsigned slot = written[stream][SHADOW_W-1:0];
+      automatic logic [STREAM_W-1:0] stream = sched_hist_write.stream;
+      automatic logic [SHADOW_W-1:0] slot = written[stream][SHADOW_W-1:0];
       shadow[stream][slot].generation <= generation;
       shadow[stream][slot].index      <= written[stream];
+      shadow[stream][slot].sample.re  <= sched_hist_write_column[0].sample.re & KEPT_BITS;
+      shadow[stream][slot].sample.im  <= sched_hist_write_column[0].sample.im & KEPT_BITS;
       shadow[stream][slot].time_lo    <= sched_hist_write_column[0].time_lo;
       shadow[stream][slot].arrival    <= sched_hist_write_column[0].arrival;
       written[stream]                 <= written[stream] + 1'b1;
@@ -84,14 +95,17 @@ module fmg_history_read_checker
 
     a_kept_entry_matches :
     assert property (@(posedge clk) disable iff (!rst_n)
-        kept |-> entry.time_lo == expected.time_lo && entry.arrival == expected.arrival)
+        kept |-> entry.sample == expected.sample && entry.time_lo == expected.time_lo &&
+            entry.arrival == expected.arrival)
     else
       $error(
-          "history read: stream %0d index %0h kept time %0h arrival %0h, written %0h %0h",
+          "history read: stream %0d index %0h kept %0h %0h %0h, written %0h %0h %0h",
           snapshot_stream,
           index,
+          entry.sample,
           entry.time_lo,
           entry.arrival,
+          expected.sample,
           expected.time_lo,
           expected.arrival
       );
@@ -99,7 +113,9 @@ module fmg_history_read_checker
 
 endmodule
 
-bind fmg_ofdmrx fmg_history_read_checker u_history_read_checker (
+bind fmg_ofdmrx fmg_history_read_checker #(
+    .SAMPLE_W(SAMPLE_W)
+) u_history_read_checker (
     .clk                    (clk),
     .rst_n                  (rst_sync_n),
     .sched_hist_write       (sched_hist_write),
