@@ -37,6 +37,10 @@ module fmg_ft_metric
 
   localparam int unsigned PROD_A_W = 2 * SAMPLE_W_MAX;
   localparam int unsigned PROD_B_W = 2 * PSEUDO_W;
+  localparam int unsigned A_SUM_W = SAMPLE_W_MAX + 1;
+  localparam int unsigned B_SUM_W = PSEUDO_W + 1;
+  localparam int unsigned CROSS_A_W = PROD_A_W + 1;
+  localparam int unsigned CROSS_B_W = PROD_B_W + 1;
   localparam int unsigned ACC_HI_W = ACC_W - ACC_LO_W;
   localparam int unsigned HIGH_W = DELTA_W - ACC_LO_W;
   localparam int unsigned SHIFT_W = 6;
@@ -97,23 +101,31 @@ module fmg_ft_metric
   // Product lanes
   tag_t                                                         tag_q0;
   logic                                                         slide_q0;
-  cplx16_t       [  BUF_LANES-1:0]                              sample_a_q0;
-  cplx16_t       [  BUF_LANES-1:0]                              sample_a_lag_q0;
-  cplx_pseudo_t  [  BUF_LANES-1:0]                              sample_b_q0;
-  cplx_pseudo_t  [  BUF_LANES-1:0]                              sample_b_lag_q0;
+  cplx16_t       [  BUF_LANES-1:0]                              lane_a;
+  cplx16_t       [  BUF_LANES-1:0]                              lane_a_lag;
+  cplx_pseudo_t  [  BUF_LANES-1:0]                              lane_b;
+  cplx_pseudo_t  [  BUF_LANES-1:0]                              lane_b_lag;
+  cplx16_t       [  BUF_LANES-1:0]                              a_q0;
+  cplx16_t       [  BUF_LANES-1:0]                              a_lag_q0;
+  logic signed   [    A_SUM_W-1:0]                              a_sum_q0        [BUF_LANES];
+  logic signed   [    A_SUM_W-1:0]                              a_lag_sum_q0    [BUF_LANES];
+  logic signed   [    A_SUM_W-1:0]                              a_lag_diff_q0   [BUF_LANES];
+  cplx_pseudo_t  [  BUF_LANES-1:0]                              b_q0;
+  cplx_pseudo_t  [  BUF_LANES-1:0]                              b_lag_q0;
+  logic signed   [    B_SUM_W-1:0]                              b_sum_q0        [BUF_LANES];
+  logic signed   [    B_SUM_W-1:0]                              b_lag_sum_q0    [BUF_LANES];
+  logic signed   [    B_SUM_W-1:0]                              b_lag_diff_q0   [BUF_LANES];
 
   tag_t                                                         tag_q1;
   logic                                                         slide_q1;
-  logic signed   [   PROD_A_W-1:0]                              a_rr_q1         [BUF_LANES];
-  logic signed   [   PROD_A_W-1:0]                              a_ii_q1         [BUF_LANES];
-  logic signed   [   PROD_A_W-1:0]                              a_ir_q1         [BUF_LANES];
-  logic signed   [   PROD_A_W-1:0]                              a_ri_q1         [BUF_LANES];
+  logic signed   [  CROSS_A_W-1:0]                              a_k1_q1         [BUF_LANES];
+  logic signed   [  CROSS_A_W-1:0]                              a_k2_q1         [BUF_LANES];
+  logic signed   [  CROSS_A_W-1:0]                              a_k3_q1         [BUF_LANES];
   logic signed   [   PROD_A_W-1:0]                              a_re2_q1        [BUF_LANES];
   logic signed   [   PROD_A_W-1:0]                              a_im2_q1        [BUF_LANES];
-  logic signed   [   PROD_B_W-1:0]                              b_rr_q1         [BUF_LANES];
-  logic signed   [   PROD_B_W-1:0]                              b_ii_q1         [BUF_LANES];
-  logic signed   [   PROD_B_W-1:0]                              b_ir_q1         [BUF_LANES];
-  logic signed   [   PROD_B_W-1:0]                              b_ri_q1         [BUF_LANES];
+  logic signed   [  CROSS_B_W-1:0]                              b_k1_q1         [BUF_LANES];
+  logic signed   [  CROSS_B_W-1:0]                              b_k2_q1         [BUF_LANES];
+  logic signed   [  CROSS_B_W-1:0]                              b_k3_q1         [BUF_LANES];
   logic signed   [   PROD_B_W-1:0]                              b_re2_q1        [BUF_LANES];
   logic signed   [   PROD_B_W-1:0]                              b_im2_q1        [BUF_LANES];
 
@@ -385,77 +397,101 @@ module fmg_ft_metric
   end
 
   // Lane inputs
+  always_comb begin
+    lane_a     = '0;
+    lane_a_lag = '0;
+    lane_b     = '0;
+    lane_b_lag = '0;
+    if (init_issue_q) begin
+      lane_a     = clean_data[0];
+      lane_a_lag = clean_data[1];
+      lane_b     = pseudo_data[0];
+      lane_b_lag = pseudo_data[1];
+    end else begin
+      for (int unit = 0; unit < 2; unit++) begin
+        lane_a[unit]     = clean_now_q[0][unit][slide_lane];
+        lane_a_lag[unit] = clean_now_q[1][unit][slide_lane];
+        lane_b[unit]     = pseudo_now_q[0][unit][slide_lane];
+        lane_b_lag[unit] = pseudo_now_q[1][unit][slide_lane];
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag_q0          <= '0;
-      slide_q0        <= 1'b0;
-      sample_a_q0     <= '0;
-      sample_a_lag_q0 <= '0;
-      sample_b_q0     <= '0;
-      sample_b_lag_q0 <= '0;
+      tag_q0        <= '0;
+      slide_q0      <= 1'b0;
+      a_q0          <= '0;
+      a_sum_q0      <= '{default: '0};
+      a_lag_q0      <= '0;
+      a_lag_sum_q0  <= '{default: '0};
+      a_lag_diff_q0 <= '{default: '0};
+      b_q0          <= '0;
+      b_sum_q0      <= '{default: '0};
+      b_lag_q0      <= '0;
+      b_lag_sum_q0  <= '{default: '0};
+      b_lag_diff_q0 <= '{default: '0};
     end else begin
       tag_q0   <= '0;
       slide_q0 <= 1'b0;
       if (init_issue_q) begin
-        tag_q0.valid    <= 1'b1;
-        tag_q0.clear    <= init_first_q;
-        sample_a_q0     <= clean_data[0];
-        sample_a_lag_q0 <= clean_data[1];
-        sample_b_q0     <= pseudo_data[0];
-        sample_b_lag_q0 <= pseudo_data[1];
+        tag_q0.valid <= 1'b1;
+        tag_q0.clear <= init_first_q;
       end else if (slide_sample) begin
-        tag_q0.valid    <= 1'b1;
-        tag_q0.compare  <= pos_q >= first_pos && pos_q <= last_pos;
-        tag_q0.last     <= slide_last;
-        tag_q0.pos      <= pos_q;
-        slide_q0        <= 1'b1;
-        sample_a_q0     <= '0;
-        sample_a_lag_q0 <= '0;
-        sample_b_q0     <= '0;
-        sample_b_lag_q0 <= '0;
-        for (int unit = 0; unit < 2; unit++) begin
-          sample_a_q0[unit]     <= clean_now_q[0][unit][slide_lane];
-          sample_a_lag_q0[unit] <= clean_now_q[1][unit][slide_lane];
-          sample_b_q0[unit]     <= pseudo_now_q[0][unit][slide_lane];
-          sample_b_lag_q0[unit] <= pseudo_now_q[1][unit][slide_lane];
+        tag_q0.valid   <= 1'b1;
+        tag_q0.compare <= pos_q >= first_pos && pos_q <= last_pos;
+        tag_q0.last    <= slide_last;
+        tag_q0.pos     <= pos_q;
+        slide_q0       <= 1'b1;
+      end
+      if (init_issue_q || slide_sample) begin
+        a_q0     <= lane_a;
+        a_lag_q0 <= lane_a_lag;
+        b_q0     <= lane_b;
+        b_lag_q0 <= lane_b_lag;
+        for (int lane = 0; lane < BUF_LANES; lane++) begin
+          a_sum_q0[lane]      <= A_SUM_W'(lane_a[lane].re) + A_SUM_W'(lane_a[lane].im);
+          a_lag_sum_q0[lane]  <= A_SUM_W'(lane_a_lag[lane].re) + A_SUM_W'(lane_a_lag[lane].im);
+          a_lag_diff_q0[lane] <= A_SUM_W'(lane_a_lag[lane].re) - A_SUM_W'(lane_a_lag[lane].im);
+          b_sum_q0[lane]      <= B_SUM_W'(lane_b[lane].re) + B_SUM_W'(lane_b[lane].im);
+          b_lag_sum_q0[lane]  <= B_SUM_W'(lane_b_lag[lane].re) + B_SUM_W'(lane_b_lag[lane].im);
+          b_lag_diff_q0[lane] <= B_SUM_W'(lane_b_lag[lane].re) - B_SUM_W'(lane_b_lag[lane].im);
         end
       end
     end
   end
 
-  // Products
+  // Three multiplies a complex product. With x = a + jb and its lag
+  // y = c + jd, k1 = c (a + b), k2 = a (c + d) and k3 = b (c - d) give
+  // re = k1 - k3 and im = k1 - k2 exactly.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_q1   <= '0;
       slide_q1 <= 1'b0;
-      a_rr_q1  <= '{default: '0};
-      a_ii_q1  <= '{default: '0};
-      a_ir_q1  <= '{default: '0};
-      a_ri_q1  <= '{default: '0};
+      a_k1_q1  <= '{default: '0};
+      a_k2_q1  <= '{default: '0};
+      a_k3_q1  <= '{default: '0};
       a_re2_q1 <= '{default: '0};
       a_im2_q1 <= '{default: '0};
-      b_rr_q1  <= '{default: '0};
-      b_ii_q1  <= '{default: '0};
-      b_ir_q1  <= '{default: '0};
-      b_ri_q1  <= '{default: '0};
+      b_k1_q1  <= '{default: '0};
+      b_k2_q1  <= '{default: '0};
+      b_k3_q1  <= '{default: '0};
       b_re2_q1 <= '{default: '0};
       b_im2_q1 <= '{default: '0};
     end else begin
       tag_q1   <= tag_q0;
       slide_q1 <= slide_q0;
       for (int lane = 0; lane < BUF_LANES; lane++) begin
-        a_rr_q1[lane]  <= sample_a_q0[lane].re * sample_a_lag_q0[lane].re;
-        a_ii_q1[lane]  <= sample_a_q0[lane].im * sample_a_lag_q0[lane].im;
-        a_ir_q1[lane]  <= sample_a_q0[lane].im * sample_a_lag_q0[lane].re;
-        a_ri_q1[lane]  <= sample_a_q0[lane].re * sample_a_lag_q0[lane].im;
-        a_re2_q1[lane] <= sample_a_q0[lane].re * sample_a_q0[lane].re;
-        a_im2_q1[lane] <= sample_a_q0[lane].im * sample_a_q0[lane].im;
-        b_rr_q1[lane]  <= sample_b_q0[lane].re * sample_b_lag_q0[lane].re;
-        b_ii_q1[lane]  <= sample_b_q0[lane].im * sample_b_lag_q0[lane].im;
-        b_ir_q1[lane]  <= sample_b_q0[lane].im * sample_b_lag_q0[lane].re;
-        b_ri_q1[lane]  <= sample_b_q0[lane].re * sample_b_lag_q0[lane].im;
-        b_re2_q1[lane] <= sample_b_q0[lane].re * sample_b_q0[lane].re;
-        b_im2_q1[lane] <= sample_b_q0[lane].im * sample_b_q0[lane].im;
+        a_k1_q1[lane]  <= a_lag_q0[lane].re * a_sum_q0[lane];
+        a_k2_q1[lane]  <= a_q0[lane].re * a_lag_sum_q0[lane];
+        a_k3_q1[lane]  <= a_q0[lane].im * a_lag_diff_q0[lane];
+        a_re2_q1[lane] <= a_q0[lane].re * a_q0[lane].re;
+        a_im2_q1[lane] <= a_q0[lane].im * a_q0[lane].im;
+        b_k1_q1[lane]  <= b_lag_q0[lane].re * b_sum_q0[lane];
+        b_k2_q1[lane]  <= b_q0[lane].re * b_lag_sum_q0[lane];
+        b_k3_q1[lane]  <= b_q0[lane].im * b_lag_diff_q0[lane];
+        b_re2_q1[lane] <= b_q0[lane].re * b_q0[lane].re;
+        b_im2_q1[lane] <= b_q0[lane].im * b_q0[lane].im;
       end
     end
   end
@@ -471,7 +507,7 @@ module fmg_ft_metric
     return left + (subtract ? ~right : right) + HIGH_W'(carry);
   endfunction
 
-  function automatic logic [HIGH_W-1:0] product_high(logic signed [PROD_B_W-1:0] product);
+  function automatic logic [HIGH_W-1:0] product_high(logic signed [CROSS_B_W-1:0] product);
     return HIGH_W'(product >>> ACC_LO_W);
   endfunction
 
@@ -505,35 +541,37 @@ module fmg_ft_metric
       slide_q2 <= slide_q1;
       for (int lane = 0; lane < BUF_LANES; lane++) begin
         a_low_q2[lane][0] <= add_low(
-            a_rr_q1[lane][ACC_LO_W-1:0], a_ii_q1[lane][ACC_LO_W-1:0], 1'b0
+            a_k1_q1[lane][ACC_LO_W-1:0], a_k3_q1[lane][ACC_LO_W-1:0], 1'b1
         );
         a_low_q2[lane][1] <= add_low(
-            a_ir_q1[lane][ACC_LO_W-1:0], a_ri_q1[lane][ACC_LO_W-1:0], 1'b1
+            a_k1_q1[lane][ACC_LO_W-1:0], a_k2_q1[lane][ACC_LO_W-1:0], 1'b1
         );
         a_low_q2[lane][2] <= add_low(
             a_re2_q1[lane][ACC_LO_W-1:0], a_im2_q1[lane][ACC_LO_W-1:0], 1'b0
         );
         b_low_q2[lane][0] <= add_low(
-            b_rr_q1[lane][ACC_LO_W-1:0], b_ii_q1[lane][ACC_LO_W-1:0], 1'b0
+            b_k1_q1[lane][ACC_LO_W-1:0], b_k3_q1[lane][ACC_LO_W-1:0], 1'b1
         );
         b_low_q2[lane][1] <= add_low(
-            b_ir_q1[lane][ACC_LO_W-1:0], b_ri_q1[lane][ACC_LO_W-1:0], 1'b1
+            b_k1_q1[lane][ACC_LO_W-1:0], b_k2_q1[lane][ACC_LO_W-1:0], 1'b1
         );
         b_low_q2[lane][2] <= add_low(
             b_re2_q1[lane][ACC_LO_W-1:0], b_im2_q1[lane][ACC_LO_W-1:0], 1'b0
         );
         a_high_q2[lane][0] <= {
-          product_high(PROD_B_W'(a_rr_q1[lane])), product_high(PROD_B_W'(a_ii_q1[lane]))
+          product_high(CROSS_B_W'(a_k1_q1[lane])), product_high(CROSS_B_W'(a_k3_q1[lane]))
         };
         a_high_q2[lane][1] <= {
-          product_high(PROD_B_W'(a_ir_q1[lane])), product_high(PROD_B_W'(a_ri_q1[lane]))
+          product_high(CROSS_B_W'(a_k1_q1[lane])), product_high(CROSS_B_W'(a_k2_q1[lane]))
         };
         a_high_q2[lane][2] <= {
-          product_high(PROD_B_W'(a_re2_q1[lane])), product_high(PROD_B_W'(a_im2_q1[lane]))
+          product_high(CROSS_B_W'(a_re2_q1[lane])), product_high(CROSS_B_W'(a_im2_q1[lane]))
         };
-        b_high_q2[lane][0] <= {product_high(b_rr_q1[lane]), product_high(b_ii_q1[lane])};
-        b_high_q2[lane][1] <= {product_high(b_ir_q1[lane]), product_high(b_ri_q1[lane])};
-        b_high_q2[lane][2] <= {product_high(b_re2_q1[lane]), product_high(b_im2_q1[lane])};
+        b_high_q2[lane][0] <= {product_high(b_k1_q1[lane]), product_high(b_k3_q1[lane])};
+        b_high_q2[lane][1] <= {product_high(b_k1_q1[lane]), product_high(b_k2_q1[lane])};
+        b_high_q2[lane][2] <= {
+          product_high(CROSS_B_W'(b_re2_q1[lane])), product_high(CROSS_B_W'(b_im2_q1[lane]))
+        };
       end
 
       // Clean plus pseudo copy
@@ -543,10 +581,10 @@ module fmg_ft_metric
         for (int sum = 0; sum < 3; sum++) begin
           low_q3[lane][sum] <= add_low(a_low_q2[lane][sum].low, b_low_q2[lane][sum].low, 1'b0);
           a_high_q3[lane][sum] <= add_high(
-              a_high_q2[lane][sum][1], a_high_q2[lane][sum][0], a_low_q2[lane][sum].carry, sum == 1
+              a_high_q2[lane][sum][1], a_high_q2[lane][sum][0], a_low_q2[lane][sum].carry, sum != 2
           );
           b_high_q3[lane][sum] <= add_high(
-              b_high_q2[lane][sum][1], b_high_q2[lane][sum][0], b_low_q2[lane][sum].carry, sum == 1
+              b_high_q2[lane][sum][1], b_high_q2[lane][sum][0], b_low_q2[lane][sum].carry, sum != 2
           );
         end
       end
