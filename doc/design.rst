@@ -89,6 +89,13 @@ scan then finds the first arrival. The fraction and the metric level are
 found by bit-serial compares, so no divider is needed. A job takes about
 250 cycles, and 272 at the largest search and reach.
 
+Each metric lane forms a complex product with three multiplies. For
+``x = a + jb`` and its lag ``y = c + jd`` we register the pre-sums ``a + b``,
+``c + d`` and ``c - d`` with the samples, and the products
+``k1 = c (a + b)``, ``k2 = a (c + d)`` and ``k3 = b (c - d)`` give
+``Re(x y*) = k1 - k3`` and ``Im(x y*) = k1 - k2`` exactly. With the two
+squares for the energy, a lane takes ten multiplies instead of twelve.
+
 The metric's adder tree and running sums are 40 and 44 bits wide, so every
 add is cut at bit 22. A stage adds the low halves of its own level and the
 high halves of the level before, with their carry, which leaves the tree's
