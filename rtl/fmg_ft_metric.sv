@@ -37,8 +37,12 @@ module fmg_ft_metric
 
   localparam int unsigned PROD_A_W = 2 * SAMPLE_W_MAX;
   localparam int unsigned PROD_B_W = 2 * PSEUDO_W;
-  localparam int unsigned TERM_W = PROD_B_W + 2;
+  localparam int unsigned A_SUM_W = SAMPLE_W_MAX + 1;
+  localparam int unsigned B_SUM_W = PSEUDO_W + 1;
+  localparam int unsigned CROSS_A_W = PROD_A_W + 1;
+  localparam int unsigned CROSS_B_W = PROD_B_W + 1;
   localparam int unsigned ACC_HI_W = ACC_W - ACC_LO_W;
+  localparam int unsigned HIGH_W = DELTA_W - ACC_LO_W;
   localparam int unsigned SHIFT_W = 6;
   localparam int unsigned SQUARE_W = 2 * MANT_W;
   localparam int unsigned RATIO_W = SQUARE_W + 1;
@@ -63,6 +67,12 @@ module fmg_ft_metric
     logic             last;
     logic [POS_W-1:0] pos;
   } tag_t;
+
+  // Low half of a tree sum with its carry out
+  typedef struct packed {
+    logic                carry;
+    logic [ACC_LO_W-1:0] low;
+  } low_t;
 
   typedef struct packed {
     logic              valid;
@@ -91,50 +101,56 @@ module fmg_ft_metric
   // Product lanes
   tag_t                                                         tag_q0;
   logic                                                         slide_q0;
-  cplx16_t       [  BUF_LANES-1:0]                              sample_a_q0;
-  cplx16_t       [  BUF_LANES-1:0]                              sample_a_lag_q0;
-  cplx_pseudo_t  [  BUF_LANES-1:0]                              sample_b_q0;
-  cplx_pseudo_t  [  BUF_LANES-1:0]                              sample_b_lag_q0;
+  cplx16_t       [  BUF_LANES-1:0]                              lane_a;
+  cplx16_t       [  BUF_LANES-1:0]                              lane_a_lag;
+  cplx_pseudo_t  [  BUF_LANES-1:0]                              lane_b;
+  cplx_pseudo_t  [  BUF_LANES-1:0]                              lane_b_lag;
+  cplx16_t       [  BUF_LANES-1:0]                              a_q0;
+  cplx16_t       [  BUF_LANES-1:0]                              a_lag_q0;
+  logic signed   [    A_SUM_W-1:0]                              a_sum_q0        [BUF_LANES];
+  logic signed   [    A_SUM_W-1:0]                              a_lag_sum_q0    [BUF_LANES];
+  logic signed   [    A_SUM_W-1:0]                              a_lag_diff_q0   [BUF_LANES];
+  cplx_pseudo_t  [  BUF_LANES-1:0]                              b_q0;
+  cplx_pseudo_t  [  BUF_LANES-1:0]                              b_lag_q0;
+  logic signed   [    B_SUM_W-1:0]                              b_sum_q0        [BUF_LANES];
+  logic signed   [    B_SUM_W-1:0]                              b_lag_sum_q0    [BUF_LANES];
+  logic signed   [    B_SUM_W-1:0]                              b_lag_diff_q0   [BUF_LANES];
 
   tag_t                                                         tag_q1;
   logic                                                         slide_q1;
-  logic signed   [   PROD_A_W-1:0]                              a_rr_q1         [BUF_LANES];
-  logic signed   [   PROD_A_W-1:0]                              a_ii_q1         [BUF_LANES];
-  logic signed   [   PROD_A_W-1:0]                              a_ir_q1         [BUF_LANES];
-  logic signed   [   PROD_A_W-1:0]                              a_ri_q1         [BUF_LANES];
+  logic signed   [  CROSS_A_W-1:0]                              a_k1_q1         [BUF_LANES];
+  logic signed   [  CROSS_A_W-1:0]                              a_k2_q1         [BUF_LANES];
+  logic signed   [  CROSS_A_W-1:0]                              a_k3_q1         [BUF_LANES];
   logic signed   [   PROD_A_W-1:0]                              a_re2_q1        [BUF_LANES];
   logic signed   [   PROD_A_W-1:0]                              a_im2_q1        [BUF_LANES];
-  logic signed   [   PROD_B_W-1:0]                              b_rr_q1         [BUF_LANES];
-  logic signed   [   PROD_B_W-1:0]                              b_ii_q1         [BUF_LANES];
-  logic signed   [   PROD_B_W-1:0]                              b_ir_q1         [BUF_LANES];
-  logic signed   [   PROD_B_W-1:0]                              b_ri_q1         [BUF_LANES];
+  logic signed   [  CROSS_B_W-1:0]                              b_k1_q1         [BUF_LANES];
+  logic signed   [  CROSS_B_W-1:0]                              b_k2_q1         [BUF_LANES];
+  logic signed   [  CROSS_B_W-1:0]                              b_k3_q1         [BUF_LANES];
   logic signed   [   PROD_B_W-1:0]                              b_re2_q1        [BUF_LANES];
   logic signed   [   PROD_B_W-1:0]                              b_im2_q1        [BUF_LANES];
 
+  // Tree sums, indexed re, im, energy, low half a stage ahead of the high
   tag_t                                                         tag_q2;
   logic                                                         slide_q2;
-  logic signed   [     TERM_W-1:0]                              a_re_q2         [BUF_LANES];
-  logic signed   [     TERM_W-1:0]                              a_im_q2         [BUF_LANES];
-  logic signed   [     TERM_W-1:0]                              a_energy_q2     [BUF_LANES];
-  logic signed   [     TERM_W-1:0]                              b_re_q2         [BUF_LANES];
-  logic signed   [     TERM_W-1:0]                              b_im_q2         [BUF_LANES];
-  logic signed   [     TERM_W-1:0]                              b_energy_q2     [BUF_LANES];
+  low_t          [            2:0]                              a_low_q2        [BUF_LANES];
+  low_t          [            2:0]                              b_low_q2        [BUF_LANES];
+  logic          [            2:0][         1:0][   HIGH_W-1:0] a_high_q2       [BUF_LANES];
+  logic          [            2:0][         1:0][   HIGH_W-1:0] b_high_q2       [BUF_LANES];
 
   tag_t                                                         tag_q3;
   logic                                                         slide_q3;
-  logic signed   [    DELTA_W-1:0]                              re_q3           [BUF_LANES];
-  logic signed   [    DELTA_W-1:0]                              im_q3           [BUF_LANES];
-  logic signed   [    DELTA_W-1:0]                              energy_q3       [BUF_LANES];
+  low_t          [            2:0]                              low_q3          [BUF_LANES];
+  logic          [            2:0][  HIGH_W-1:0]                a_high_q3       [BUF_LANES];
+  logic          [            2:0][  HIGH_W-1:0]                b_high_q3       [BUF_LANES];
 
   tag_t                                                         tag_q4;
-  logic signed   [            1:0][ DELTA_W-1:0]                re_q4;
-  logic signed   [            1:0][ DELTA_W-1:0]                im_q4;
-  logic signed   [            1:0][ DELTA_W-1:0]                energy_q4;
+  logic                                                         slide_q4;
+  low_t          [            1:0][         2:0]                low_q4;
+  logic          [            2:0][  HIGH_W-1:0]                high_q4         [BUF_LANES];
 
   tag_t                                                         tag_q5;
-  logic signed   [    DELTA_W-1:0]                              re_q5;
-  logic signed   [    DELTA_W-1:0]                              im_q5;
-  logic signed   [    DELTA_W-1:0]                              energy_q5;
+  low_t          [            2:0]                              low_q5;
+  logic          [            1:0][         2:0][   HIGH_W-1:0] high_q5;
 
   // Split accumulator
   tag_t                                                         tag_q6;
@@ -192,48 +208,114 @@ module fmg_ft_metric
 
   logic                                                         slide_sample;
   logic                                                         slide_last;
-  logic          [     WORD_W-1:0]                              init_word_b;
-  logic          [     WORD_W-1:0]                              slide_word;
   logic          [            1:0]                              slide_lane;
   logic                                                         init_issue;
 
+  // Read addresses, registered one cycle ahead of their use
+  metric_state_e                                                state_d;
+  logic          [     WORD_W-1:0]                              word_d;
+  logic          [            1:0]                              phase_d;
+  logic          [     WORD_W-1:0]                              next_word;
+  logic                                                         read_d;
+  logic          [            1:0][  WORD_W-1:0]                clean_word_d;
+  logic          [            1:0][  WORD_W-1:0]                pseudo_word_d;
+  logic                                                         read_q;
+  logic          [            1:0][  WORD_W-1:0]                clean_word_q;
+  logic          [            1:0][  WORD_W-1:0]                pseudo_word_q;
 
   // Read sequencing
-  assign init_word_b  = word_q;
   assign init_issue   = state_q == METRIC_INIT;
-  assign slide_word   = word_q + 1'b1;
   assign slide_sample = state_q == METRIC_SLIDE && !prefetch_q;
   assign slide_last   = slide_sample && phase_q == 2'd3 && count_q == '0;
   assign slide_lane   = phase_q;
 
+  // Next state, word and phase
   always_comb begin
-    clean_read  = '0;
-    pseudo_read = '0;
-    clean_word  = '0;
-    pseudo_word = '0;
-    if (state_q == METRIC_INIT) begin
-      clean_read     = 2'b11;
-      pseudo_read    = 2'b11;
-      clean_word[0]  = init_word_b - WORD_W'(64) - WORD_W'(cp_words);
-      clean_word[1]  = init_word_b - WORD_W'(96) - WORD_W'(cp_words);
-      pseudo_word[0] = init_word_b;
-      pseudo_word[1] = init_word_b - WORD_W'(32);
-    end else if (state_q == METRIC_SLIDE && phase_q == 2'd0) begin
-      clean_read     = 2'b11;
-      pseudo_read    = 2'b11;
-      clean_word[0]  = slide_word - WORD_W'(64) - WORD_W'(cp_words);
-      clean_word[1]  = slide_word - WORD_W'(96) - WORD_W'(cp_words);
-      pseudo_word[0] = slide_word;
-      pseudo_word[1] = slide_word - WORD_W'(32);
-    end else if (state_q == METRIC_SLIDE && phase_q == 2'd1) begin
-      clean_read     = 2'b11;
-      pseudo_read    = 2'b11;
-      clean_word[0]  = slide_word - WORD_W'(96) - WORD_W'({cp_words, 1'b0});
-      clean_word[1]  = slide_word - WORD_W'(128) - WORD_W'({cp_words, 1'b0});
-      pseudo_word[0] = slide_word - WORD_W'(32) - WORD_W'(cp_words);
-      pseudo_word[1] = slide_word - WORD_W'(64) - WORD_W'(cp_words);
+    state_d = state_q;
+    word_d  = word_q;
+    phase_d = phase_q;
+    unique case (state_q)
+      METRIC_IDLE: begin
+        if (start) begin
+          state_d = METRIC_INIT;
+          word_d  = WORD_W'(slide_pos[POS_W-1:2]) - WORD_W'(32) - WORD_W'(cp_words);
+        end
+      end
+      METRIC_INIT: begin
+        word_d = word_q + 1'b1;
+        if (count_q == '0) begin
+          state_d = METRIC_SLIDE;
+          word_d  = WORD_W'(slide_pos[POS_W-1:2]) - 1'b1;
+          phase_d = '0;
+        end
+      end
+      METRIC_SLIDE: begin
+        phase_d = phase_q + 1'b1;
+        if (phase_q == 2'd3) begin
+          word_d = word_q + 1'b1;
+          if (slide_last) begin
+            state_d = METRIC_DRAIN;
+          end
+        end
+      end
+      METRIC_DRAIN: begin
+        if (tag_q15.valid && tag_q15.last) begin
+          state_d = METRIC_MERGE;
+        end
+      end
+      METRIC_MERGE: state_d = METRIC_CHOOSE;
+      METRIC_CHOOSE: state_d = METRIC_THRESHOLD;
+      METRIC_THRESHOLD: state_d = METRIC_DECIDE;
+      METRIC_DECIDE: state_d = METRIC_IDLE;
+      default: state_d = METRIC_IDLE;
+    endcase
+  end
+
+  // Buffer addresses for the next state
+  always_comb begin
+    read_d        = '0;
+    clean_word_d  = '0;
+    pseudo_word_d = '0;
+    next_word     = word_d + 1'b1;
+    if (state_d == METRIC_INIT) begin
+      read_d           = 1'b1;
+      clean_word_d[0]  = word_d - WORD_W'(64) - WORD_W'(cp_words);
+      clean_word_d[1]  = word_d - WORD_W'(96) - WORD_W'(cp_words);
+      pseudo_word_d[0] = word_d;
+      pseudo_word_d[1] = word_d - WORD_W'(32);
+    end else if (state_d == METRIC_SLIDE && phase_d == 2'd0) begin
+      read_d           = 1'b1;
+      clean_word_d[0]  = next_word - WORD_W'(64) - WORD_W'(cp_words);
+      clean_word_d[1]  = next_word - WORD_W'(96) - WORD_W'(cp_words);
+      pseudo_word_d[0] = next_word;
+      pseudo_word_d[1] = next_word - WORD_W'(32);
+    end else if (state_d == METRIC_SLIDE && phase_d == 2'd1) begin
+      read_d           = 1'b1;
+      clean_word_d[0]  = next_word - WORD_W'(96) - WORD_W'({cp_words, 1'b0});
+      clean_word_d[1]  = next_word - WORD_W'(128) - WORD_W'({cp_words, 1'b0});
+      pseudo_word_d[0] = next_word - WORD_W'(32) - WORD_W'(cp_words);
+      pseudo_word_d[1] = next_word - WORD_W'(64) - WORD_W'(cp_words);
     end
   end
+
+  // The buffer macros' address pins fan out to eight tiles each, so they
+  // are driven straight from these flops and never from the state decode.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_q        <= 1'b0;
+      clean_word_q  <= '0;
+      pseudo_word_q <= '0;
+    end else begin
+      read_q        <= read_d;
+      clean_word_q  <= clean_word_d;
+      pseudo_word_q <= pseudo_word_d;
+    end
+  end
+
+  assign clean_read  = {2{read_q}};
+  assign pseudo_read = {2{read_q}};
+  assign clean_word  = clean_word_q;
+  assign pseudo_word = pseudo_word_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -248,6 +330,9 @@ module fmg_ft_metric
       first_issue_q <= 1'b0;
       fetch_q       <= '0;
     end else begin
+      state_q       <= state_d;
+      word_q        <= word_d;
+      phase_q       <= phase_d;
       init_issue_q  <= init_issue;
       init_first_q  <= first_issue_q;
       first_issue_q <= 1'b0;
@@ -255,26 +340,19 @@ module fmg_ft_metric
       unique case (state_q)
         METRIC_IDLE: begin
           if (start) begin
-            state_q       <= METRIC_INIT;
             count_q       <= 6'(7'd31 + 7'(cp_words));
-            word_q        <= WORD_W'(slide_pos[POS_W-1:2]) - WORD_W'(32) - WORD_W'(cp_words);
             first_issue_q <= 1'b1;
           end
         end
         METRIC_INIT: begin
-          word_q  <= word_q + 1'b1;
           count_q <= count_q - 1'b1;
           if (count_q == '0) begin
-            state_q    <= METRIC_SLIDE;
-            word_q     <= WORD_W'(slide_pos[POS_W-1:2]) - 1'b1;
-            phase_q    <= '0;
             prefetch_q <= 1'b1;
             pos_q      <= slide_pos;
             count_q    <= 6'((last_pos - slide_pos) >> 2);
           end
         end
         METRIC_SLIDE: begin
-          phase_q <= phase_q + 1'b1;
           if (phase_q == 2'd0) begin
             fetch_q[0] <= 1'b1;
           end
@@ -282,26 +360,13 @@ module fmg_ft_metric
             pos_q <= pos_q + 1'b1;
           end
           if (phase_q == 2'd3) begin
-            word_q     <= word_q + 1'b1;
             prefetch_q <= 1'b0;
             if (!prefetch_q) begin
               count_q <= count_q - 1'b1;
             end
-            if (slide_last) begin
-              state_q <= METRIC_DRAIN;
-            end
           end
         end
-        METRIC_DRAIN: begin
-          if (tag_q15.valid && tag_q15.last) begin
-            state_q <= METRIC_MERGE;
-          end
-        end
-        METRIC_MERGE: state_q <= METRIC_CHOOSE;
-        METRIC_CHOOSE: state_q <= METRIC_THRESHOLD;
-        METRIC_THRESHOLD: state_q <= METRIC_DECIDE;
-        METRIC_DECIDE: state_q <= METRIC_IDLE;
-        default: state_q <= METRIC_IDLE;
+        default: ;
       endcase
     end
   end
@@ -332,144 +397,218 @@ module fmg_ft_metric
   end
 
   // Lane inputs
+  always_comb begin
+    lane_a     = '0;
+    lane_a_lag = '0;
+    lane_b     = '0;
+    lane_b_lag = '0;
+    if (init_issue_q) begin
+      lane_a     = clean_data[0];
+      lane_a_lag = clean_data[1];
+      lane_b     = pseudo_data[0];
+      lane_b_lag = pseudo_data[1];
+    end else begin
+      for (int unit = 0; unit < 2; unit++) begin
+        lane_a[unit]     = clean_now_q[0][unit][slide_lane];
+        lane_a_lag[unit] = clean_now_q[1][unit][slide_lane];
+        lane_b[unit]     = pseudo_now_q[0][unit][slide_lane];
+        lane_b_lag[unit] = pseudo_now_q[1][unit][slide_lane];
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag_q0          <= '0;
-      slide_q0        <= 1'b0;
-      sample_a_q0     <= '0;
-      sample_a_lag_q0 <= '0;
-      sample_b_q0     <= '0;
-      sample_b_lag_q0 <= '0;
+      tag_q0        <= '0;
+      slide_q0      <= 1'b0;
+      a_q0          <= '0;
+      a_sum_q0      <= '{default: '0};
+      a_lag_q0      <= '0;
+      a_lag_sum_q0  <= '{default: '0};
+      a_lag_diff_q0 <= '{default: '0};
+      b_q0          <= '0;
+      b_sum_q0      <= '{default: '0};
+      b_lag_q0      <= '0;
+      b_lag_sum_q0  <= '{default: '0};
+      b_lag_diff_q0 <= '{default: '0};
     end else begin
       tag_q0   <= '0;
       slide_q0 <= 1'b0;
       if (init_issue_q) begin
-        tag_q0.valid    <= 1'b1;
-        tag_q0.clear    <= init_first_q;
-        sample_a_q0     <= clean_data[0];
-        sample_a_lag_q0 <= clean_data[1];
-        sample_b_q0     <= pseudo_data[0];
-        sample_b_lag_q0 <= pseudo_data[1];
+        tag_q0.valid <= 1'b1;
+        tag_q0.clear <= init_first_q;
       end else if (slide_sample) begin
-        tag_q0.valid    <= 1'b1;
-        tag_q0.compare  <= pos_q >= first_pos && pos_q <= last_pos;
-        tag_q0.last     <= slide_last;
-        tag_q0.pos      <= pos_q;
-        slide_q0        <= 1'b1;
-        sample_a_q0     <= '0;
-        sample_a_lag_q0 <= '0;
-        sample_b_q0     <= '0;
-        sample_b_lag_q0 <= '0;
-        for (int unit = 0; unit < 2; unit++) begin
-          sample_a_q0[unit]     <= clean_now_q[0][unit][slide_lane];
-          sample_a_lag_q0[unit] <= clean_now_q[1][unit][slide_lane];
-          sample_b_q0[unit]     <= pseudo_now_q[0][unit][slide_lane];
-          sample_b_lag_q0[unit] <= pseudo_now_q[1][unit][slide_lane];
+        tag_q0.valid   <= 1'b1;
+        tag_q0.compare <= pos_q >= first_pos && pos_q <= last_pos;
+        tag_q0.last    <= slide_last;
+        tag_q0.pos     <= pos_q;
+        slide_q0       <= 1'b1;
+      end
+      if (init_issue_q || slide_sample) begin
+        a_q0     <= lane_a;
+        a_lag_q0 <= lane_a_lag;
+        b_q0     <= lane_b;
+        b_lag_q0 <= lane_b_lag;
+        for (int lane = 0; lane < BUF_LANES; lane++) begin
+          a_sum_q0[lane]      <= A_SUM_W'(lane_a[lane].re) + A_SUM_W'(lane_a[lane].im);
+          a_lag_sum_q0[lane]  <= A_SUM_W'(lane_a_lag[lane].re) + A_SUM_W'(lane_a_lag[lane].im);
+          a_lag_diff_q0[lane] <= A_SUM_W'(lane_a_lag[lane].re) - A_SUM_W'(lane_a_lag[lane].im);
+          b_sum_q0[lane]      <= B_SUM_W'(lane_b[lane].re) + B_SUM_W'(lane_b[lane].im);
+          b_lag_sum_q0[lane]  <= B_SUM_W'(lane_b_lag[lane].re) + B_SUM_W'(lane_b_lag[lane].im);
+          b_lag_diff_q0[lane] <= B_SUM_W'(lane_b_lag[lane].re) - B_SUM_W'(lane_b_lag[lane].im);
         end
       end
     end
   end
 
-  // Products
+  // Three multiplies a complex product. With x = a + jb and its lag
+  // y = c + jd, k1 = c (a + b), k2 = a (c + d) and k3 = b (c - d) give
+  // re = k1 - k3 and im = k1 - k2 exactly.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_q1   <= '0;
       slide_q1 <= 1'b0;
-      a_rr_q1  <= '{default: '0};
-      a_ii_q1  <= '{default: '0};
-      a_ir_q1  <= '{default: '0};
-      a_ri_q1  <= '{default: '0};
+      a_k1_q1  <= '{default: '0};
+      a_k2_q1  <= '{default: '0};
+      a_k3_q1  <= '{default: '0};
       a_re2_q1 <= '{default: '0};
       a_im2_q1 <= '{default: '0};
-      b_rr_q1  <= '{default: '0};
-      b_ii_q1  <= '{default: '0};
-      b_ir_q1  <= '{default: '0};
-      b_ri_q1  <= '{default: '0};
+      b_k1_q1  <= '{default: '0};
+      b_k2_q1  <= '{default: '0};
+      b_k3_q1  <= '{default: '0};
       b_re2_q1 <= '{default: '0};
       b_im2_q1 <= '{default: '0};
     end else begin
       tag_q1   <= tag_q0;
       slide_q1 <= slide_q0;
       for (int lane = 0; lane < BUF_LANES; lane++) begin
-        a_rr_q1[lane]  <= sample_a_q0[lane].re * sample_a_lag_q0[lane].re;
-        a_ii_q1[lane]  <= sample_a_q0[lane].im * sample_a_lag_q0[lane].im;
-        a_ir_q1[lane]  <= sample_a_q0[lane].im * sample_a_lag_q0[lane].re;
-        a_ri_q1[lane]  <= sample_a_q0[lane].re * sample_a_lag_q0[lane].im;
-        a_re2_q1[lane] <= sample_a_q0[lane].re * sample_a_q0[lane].re;
-        a_im2_q1[lane] <= sample_a_q0[lane].im * sample_a_q0[lane].im;
-        b_rr_q1[lane]  <= sample_b_q0[lane].re * sample_b_lag_q0[lane].re;
-        b_ii_q1[lane]  <= sample_b_q0[lane].im * sample_b_lag_q0[lane].im;
-        b_ir_q1[lane]  <= sample_b_q0[lane].im * sample_b_lag_q0[lane].re;
-        b_ri_q1[lane]  <= sample_b_q0[lane].re * sample_b_lag_q0[lane].im;
-        b_re2_q1[lane] <= sample_b_q0[lane].re * sample_b_q0[lane].re;
-        b_im2_q1[lane] <= sample_b_q0[lane].im * sample_b_q0[lane].im;
+        a_k1_q1[lane]  <= a_lag_q0[lane].re * a_sum_q0[lane];
+        a_k2_q1[lane]  <= a_q0[lane].re * a_lag_sum_q0[lane];
+        a_k3_q1[lane]  <= a_q0[lane].im * a_lag_diff_q0[lane];
+        a_re2_q1[lane] <= a_q0[lane].re * a_q0[lane].re;
+        a_im2_q1[lane] <= a_q0[lane].im * a_q0[lane].im;
+        b_k1_q1[lane]  <= b_lag_q0[lane].re * b_sum_q0[lane];
+        b_k2_q1[lane]  <= b_q0[lane].re * b_lag_sum_q0[lane];
+        b_k3_q1[lane]  <= b_q0[lane].im * b_lag_diff_q0[lane];
+        b_re2_q1[lane] <= b_q0[lane].re * b_q0[lane].re;
+        b_im2_q1[lane] <= b_q0[lane].im * b_q0[lane].im;
       end
     end
   end
 
-  // Terms, then one delta a cycle
+  // Split adders for the tree
+  function automatic low_t add_low(logic [ACC_LO_W-1:0] left, logic [ACC_LO_W-1:0] right,
+                                   logic subtract);
+    return low_t'({1'b0, left} + {1'b0, subtract ? ~right : right} + (ACC_LO_W + 1)'(subtract));
+  endfunction
+
+  function automatic logic [HIGH_W-1:0] add_high(logic [HIGH_W-1:0] left, logic [HIGH_W-1:0] right,
+                                                 logic carry, logic subtract);
+    return left + (subtract ? ~right : right) + HIGH_W'(carry);
+  endfunction
+
+  function automatic logic [HIGH_W-1:0] product_high(logic signed [CROSS_B_W-1:0] product);
+    return HIGH_W'(product >>> ACC_LO_W);
+  endfunction
+
+  // The 40-bit tree adds are cut at the accumulator's carry point. Each stage
+  // adds the low halves of its own level and the high halves of the level
+  // before, so the tree keeps its latency and the high half of the last level
+  // lands beside the accumulator's low add.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag_q2      <= '0;
-      slide_q2    <= 1'b0;
-      a_re_q2     <= '{default: '0};
-      a_im_q2     <= '{default: '0};
-      a_energy_q2 <= '{default: '0};
-      b_re_q2     <= '{default: '0};
-      b_im_q2     <= '{default: '0};
-      b_energy_q2 <= '{default: '0};
-      tag_q3      <= '0;
-      slide_q3    <= 1'b0;
-      re_q3       <= '{default: '0};
-      im_q3       <= '{default: '0};
-      energy_q3   <= '{default: '0};
-      tag_q4      <= '0;
-      re_q4       <= '0;
-      im_q4       <= '0;
-      energy_q4   <= '0;
-      tag_q5      <= '0;
-      re_q5       <= '0;
-      im_q5       <= '0;
-      energy_q5   <= '0;
+      tag_q2    <= '0;
+      slide_q2  <= 1'b0;
+      a_low_q2  <= '{default: '0};
+      b_low_q2  <= '{default: '0};
+      a_high_q2 <= '{default: '0};
+      b_high_q2 <= '{default: '0};
+      tag_q3    <= '0;
+      slide_q3  <= 1'b0;
+      low_q3    <= '{default: '0};
+      a_high_q3 <= '{default: '0};
+      b_high_q3 <= '{default: '0};
+      tag_q4    <= '0;
+      slide_q4  <= 1'b0;
+      low_q4    <= '0;
+      high_q4   <= '{default: '0};
+      tag_q5    <= '0;
+      low_q5    <= '0;
+      high_q5   <= '0;
     end else begin
+      // Terms
       tag_q2   <= tag_q1;
       slide_q2 <= slide_q1;
       for (int lane = 0; lane < BUF_LANES; lane++) begin
-        a_re_q2[lane]     <= TERM_W'(a_rr_q1[lane]) + TERM_W'(a_ii_q1[lane]);
-        a_im_q2[lane]     <= TERM_W'(a_ir_q1[lane]) - TERM_W'(a_ri_q1[lane]);
-        a_energy_q2[lane] <= TERM_W'(a_re2_q1[lane]) + TERM_W'(a_im2_q1[lane]);
-        b_re_q2[lane]     <= TERM_W'(b_rr_q1[lane]) + TERM_W'(b_ii_q1[lane]);
-        b_im_q2[lane]     <= TERM_W'(b_ir_q1[lane]) - TERM_W'(b_ri_q1[lane]);
-        b_energy_q2[lane] <= TERM_W'(b_re2_q1[lane]) + TERM_W'(b_im2_q1[lane]);
+        a_low_q2[lane][0] <= add_low(
+            a_k1_q1[lane][ACC_LO_W-1:0], a_k3_q1[lane][ACC_LO_W-1:0], 1'b1
+        );
+        a_low_q2[lane][1] <= add_low(
+            a_k1_q1[lane][ACC_LO_W-1:0], a_k2_q1[lane][ACC_LO_W-1:0], 1'b1
+        );
+        a_low_q2[lane][2] <= add_low(
+            a_re2_q1[lane][ACC_LO_W-1:0], a_im2_q1[lane][ACC_LO_W-1:0], 1'b0
+        );
+        b_low_q2[lane][0] <= add_low(
+            b_k1_q1[lane][ACC_LO_W-1:0], b_k3_q1[lane][ACC_LO_W-1:0], 1'b1
+        );
+        b_low_q2[lane][1] <= add_low(
+            b_k1_q1[lane][ACC_LO_W-1:0], b_k2_q1[lane][ACC_LO_W-1:0], 1'b1
+        );
+        b_low_q2[lane][2] <= add_low(
+            b_re2_q1[lane][ACC_LO_W-1:0], b_im2_q1[lane][ACC_LO_W-1:0], 1'b0
+        );
+        a_high_q2[lane][0] <= {
+          product_high(CROSS_B_W'(a_k1_q1[lane])), product_high(CROSS_B_W'(a_k3_q1[lane]))
+        };
+        a_high_q2[lane][1] <= {
+          product_high(CROSS_B_W'(a_k1_q1[lane])), product_high(CROSS_B_W'(a_k2_q1[lane]))
+        };
+        a_high_q2[lane][2] <= {
+          product_high(CROSS_B_W'(a_re2_q1[lane])), product_high(CROSS_B_W'(a_im2_q1[lane]))
+        };
+        b_high_q2[lane][0] <= {product_high(b_k1_q1[lane]), product_high(b_k3_q1[lane])};
+        b_high_q2[lane][1] <= {product_high(b_k1_q1[lane]), product_high(b_k2_q1[lane])};
+        b_high_q2[lane][2] <= {
+          product_high(CROSS_B_W'(b_re2_q1[lane])), product_high(CROSS_B_W'(b_im2_q1[lane]))
+        };
       end
 
+      // Clean plus pseudo copy
       tag_q3   <= tag_q2;
       slide_q3 <= slide_q2;
       for (int lane = 0; lane < BUF_LANES; lane++) begin
-        re_q3[lane]     <= DELTA_W'(a_re_q2[lane]) + DELTA_W'(b_re_q2[lane]);
-        im_q3[lane]     <= DELTA_W'(a_im_q2[lane]) + DELTA_W'(b_im_q2[lane]);
-        energy_q3[lane] <= DELTA_W'(a_energy_q2[lane]) + DELTA_W'(b_energy_q2[lane]);
+        for (int sum = 0; sum < 3; sum++) begin
+          low_q3[lane][sum] <= add_low(a_low_q2[lane][sum].low, b_low_q2[lane][sum].low, 1'b0);
+          a_high_q3[lane][sum] <= add_high(
+              a_high_q2[lane][sum][1], a_high_q2[lane][sum][0], a_low_q2[lane][sum].carry, sum != 2
+          );
+          b_high_q3[lane][sum] <= add_high(
+              b_high_q2[lane][sum][1], b_high_q2[lane][sum][0], b_low_q2[lane][sum].carry, sum != 2
+          );
+        end
       end
 
       // Unit 1 carries the leaving terms while sliding
-      tag_q4 <= tag_q3;
-      if (slide_q3) begin
-        re_q4[0]     <= re_q3[0] - re_q3[1];
-        im_q4[0]     <= im_q3[0] - im_q3[1];
-        energy_q4[0] <= energy_q3[0] - energy_q3[1];
-      end else begin
-        re_q4[0]     <= re_q3[0] + re_q3[1];
-        im_q4[0]     <= im_q3[0] + im_q3[1];
-        energy_q4[0] <= energy_q3[0] + energy_q3[1];
+      tag_q4   <= tag_q3;
+      slide_q4 <= slide_q3;
+      for (int sum = 0; sum < 3; sum++) begin
+        low_q4[0][sum] <= add_low(low_q3[0][sum].low, low_q3[1][sum].low, slide_q3);
+        low_q4[1][sum] <= add_low(low_q3[2][sum].low, low_q3[3][sum].low, 1'b0);
+        for (int lane = 0; lane < BUF_LANES; lane++) begin
+          high_q4[lane][sum] <=
+              add_high(a_high_q3[lane][sum], b_high_q3[lane][sum], low_q3[lane][sum].carry, 1'b0);
+        end
       end
-      re_q4[1]     <= re_q3[2] + re_q3[3];
-      im_q4[1]     <= im_q3[2] + im_q3[3];
-      energy_q4[1] <= energy_q3[2] + energy_q3[3];
 
-      tag_q5       <= tag_q4;
-      re_q5        <= re_q4[0] + re_q4[1];
-      im_q5        <= im_q4[0] + im_q4[1];
-      energy_q5    <= energy_q4[0] + energy_q4[1];
+      tag_q5 <= tag_q4;
+      for (int sum = 0; sum < 3; sum++) begin
+        low_q5[sum] <= add_low(low_q4[0][sum].low, low_q4[1][sum].low, 1'b0);
+        high_q5[0][sum] <= add_high(
+            high_q4[0][sum], high_q4[1][sum], low_q4[0][sum].carry, slide_q4
+        );
+        high_q5[1][sum] <= add_high(high_q4[2][sum], high_q4[3][sum], low_q4[1][sum].carry, 1'b0);
+      end
     end
   end
 
@@ -487,17 +626,13 @@ module fmg_ft_metric
       tag_q6 <= tag_q5;
       if (tag_q5.valid) begin
         for (int sum = 0; sum < 3; sum++) begin
-          logic signed [DELTA_W-1:0] delta;
-          logic        [ ACC_LO_W:0] low_sum;
-          unique case (sum)
-            0: delta = re_q5;
-            1: delta = im_q5;
-            default: delta = energy_q5;
-          endcase
-          low_sum = (tag_q5.clear ? '0 : {1'b0, low_q6[sum]}) + {1'b0, delta[ACC_LO_W-1:0]};
+          logic [ACC_LO_W:0] low_sum;
+          logic [HIGH_W-1:0] high_delta;
+          low_sum = (tag_q5.clear ? '0 : {1'b0, low_q6[sum]}) + {1'b0, low_q5[sum].low};
+          high_delta = add_high(high_q5[0][sum], high_q5[1][sum], low_q5[sum].carry, 1'b0);
           low_q6[sum]        <= low_sum[ACC_LO_W-1:0];
           carry_q6[sum]      <= low_sum[ACC_LO_W];
-          high_delta_q6[sum] <= ACC_HI_W'(delta >>> ACC_LO_W);
+          high_delta_q6[sum] <= ACC_HI_W'($signed(high_delta));
         end
       end
 
