@@ -83,11 +83,88 @@ job's search. Each buffer holds the clean samples, the samples with the
 pseudo-path added, and the time and arrival bits.
 
 The metric builds its first sums four terms a cycle and then slides one
-position a cycle, comparing peaks by 18-bit mantissas. The
-cross-correlation accumulates every lag at once, two taps a cycle, and a
-scan then finds the first arrival. The fraction and the metric level are
-found by bit-serial compares, so no divider is needed. A job takes about
-250 cycles, and 272 at the largest search and reach.
+position a cycle, comparing peaks by 18-bit mantissas. The near
+cross-correlation accumulates its 68 lag registers at once, two taps a
+cycle, from the first read port of the clean copy. The product pairs are
+registered before they reach the accumulators, so every stage holds one
+add. A scan then finds the near arrival. The fraction and the metric level
+are found by bit-serial compares, so no divider is needed.
+
+The far scan (``fmg_ft_far``) starts in the same cycle as the near one and
+reads the clean copy's second port, which the metric has released by then.
+It has 228 lag registers for the 224 far lags (four spare for the word
+alignment), takes two taps a cycle like the near one and needs 58 words of
+prefill and 32 steps for its 64 taps, about 92 cycles. Its magnitudes use
+the near scan's shift, with the sum doubled so that ``|2 cf|^2`` compares
+directly against ``C``, and a scaled component of 18 bits, so a far path up
+to eight times the power of ``C`` does not saturate. We square eight lags a
+cycle and keep only the largest magnitude of each group of eight. Once
+``C`` is known, the first group whose maximum reaches the threshold is
+picked in two cycles, and that group and its two neighbours pass through
+the squares again to give ``l_far`` and the three magnitudes of the
+parabola. We chose registers over passes because a second pass of the
+near scan's registers would cost about 110 cycles a job, which the
+decision latency cannot absorb.
+
+A far placement needs the input time of sample ``F``, which lies before the
+span. The engine reads the one history column that holds ``F`` through the
+snapshot's request port, and holds the snapshot's next request back for
+the two or three cycles it takes. The response's written count tells
+whether ``F`` is still there (``written - 1 - F < 1024``), which gives the
+``lost`` case. The last section-B sample ``e`` of a near placement can lie
+up to three positions past the 768 the buffer holds, when the metric peak
+is at the late edge and ``l_fa`` is late too (at ``S = 32``, ``E = 48`` and
+a 1/4 prefix). The snapshot therefore walks a thirteenth entry in the first
+four columns and keeps the time and arrival bits of positions 768 to 771
+in registers beside the buffer.
+
+Budget
+~~~~~~
+
+The jobs of all 32 streams can be posted within one round, so the budget is
+set by 32 queued jobs at the largest settings (``S = 32``, ``E = 48``,
+``R = 224``, 1/4 prefix).
+
+=============================================== ================================
+Item                                            Budget
+=============================================== ================================
+cycles a job                                    at most 300 (metric about 130,
+                                                near and far scans side by side
+                                                about 140, the far read and the
+                                                hand-over about 20)
+job buffers                                     two, unchanged
+far lag registers                               228 of two 25-bit components
+oldest sample a snapshot needs, at posting      ``2 S + E + 527 + 2 CP`` = 767
+                                                samples old
+oldest far sample ``F``, at posting             ``2 S + 527 + 2 CP + R`` = 943
+``DECISION_LATENCY``                            26,000 cycles
+=============================================== ================================
+
+History retention is counted from the posting sample. The 32nd job's
+snapshot starts at most 96 + 210 + 30 x 300 = 9,306 cycles after it, which
+is 241 samples at 11 Msps (38.64 cycles a sample). Its oldest sample is then
+767 + 241 = 1,008 samples old, 16 inside the 1,024 kept. That sample is the
+earliest near frame start ``F`` (``d_pk = d^ - S`` and ``l_fa = -E``). The
+near ``F`` has to be read during the snapshot, so the span must keep the
+``E`` samples ahead of the metric's own earliest sample, and the margin
+grows only with a faster job: at 272 cycles a job it is 38 samples.
+
+The far ``F`` is read at the end of the job's search, so it stays in the
+history while ``943 - (R - |l_far|) + w <= 1,023`` with ``w`` the job's wait
+in samples. At 11 Msps and a 1/4 prefix a far path at 220 samples is timed
+for the first 9 of 32 aligned jobs, and at 8 Msps (53.125 cycles a
+sample) a far path at 160 samples for the first 24. At 1/8 prefix the 64
+samples fewer raise these to 18 and 32. A single stream, or streams that
+are not aligned, never meet the limit. Beyond it the FRAME carries
+``lost`` rather than a wrong time.
+
+The decision latency adds to the old terms the far reach, because the far
+``e`` can be ``R`` samples earlier than the search window. The worst is
+``2 S + R + 16 = 304`` samples at 8 Msps, 16,150 cycles, then 96 for the
+slot pipeline and the CFO unit, 32 x 300 = 9,600 for the jobs and 16 for the
+hand-over, 25,862 in all. ``DECISION_LATENCY`` is 26,000 (PARAMS[31:16] =
+1,625), which leaves 138 cycles, about four cycles a job. A job that grew
+past 304 cycles would need a larger constant.
 
 FFT
 ---

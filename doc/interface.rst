@@ -251,52 +251,106 @@ reference samples, ``s(k) = sgn(Re ref(k)) - j sgn(Im ref(k))`` with
 
    c(l) = sum_{k=0}^{127} y(d_pk - 255 + l + k) s(k),   l = -E .. 15
 
-``E`` is XCORR_EARLY (at most 48). ``C = max |c(l)|^2``, and the first
+``E`` is XCORR_EARLY (at most 48). ``C = max |c(l)|^2``, and the near
 arrival ``l_fa`` is the smallest ``l`` with ``|c(l)|^2 >= C * 2^-ARRIVAL_SHIFT``.
 Section B repeats every 128 samples, so every path has a replica 128 lags
-away, and the early reach must stay below 128 lags minus the delay spread.
-The first sample of section B's body is then ``b0 = d_pk - 255 + l_fa``.
+away in ``c``, and the early reach must stay below 128 lags minus the delay
+spread. The near placement puts the first sample of section B's body at
+``b0n = d_pk - 255 + l_fa``.
 
-When the first path lies more than ``E`` samples ahead of the strongest one,
-the rule can only find the strongest path or a replica inside the window.
-SUI-6 at 8 or 11 Msps with its 14 us echo stronger than the direct path is
-such a case. The block reports the placement that the rule gives, and the
-model reproduces it. A scan of the far lags that sets ``far_path`` in the
-quality field is specified below but not yet built (see the known issues in
-the README).
+The fractional timing of the near arrival is the vertex of a parabola
+through ``|c|^2`` at ``l_fa - 1``, ``l_fa`` and ``l_fa + 1``,
+``(c- - c+) / (2 (c- - 2 c0 + c+))``, clamped to -0.5 to 0.5 and given as a
+signed number in 1/128 sample, from -64 to 63. It is zero at the window
+edges (``l_fa = -E`` or ``l_fa = 15``) or where the curvature is not
+negative.
 
-The fractional timing is the vertex of a parabola through ``|c|^2`` at
-``l_fa - 1``, ``l_fa`` and ``l_fa + 1``, ``(c- - c+) / (2 (c- - 2 c0 + c+))``,
-clamped to -0.5 to 0.5 and given as a signed number in 1/128 sample, from
--64 to 63.
-It is zero at the window edges or where the curvature is not negative.
+Far paths
+~~~~~~~~~
+
+A first path can lie further ahead of the strongest one than ``E`` allows,
+for example the SUI-6 case whose echo 14 to 20 us late is stronger than the
+direct path (up to 160 samples at 8 Msps and 220 at 11 Msps). The far scan
+looks for it with the first 64 reference samples only:
+
+.. code-block:: text
+
+   cf(l) = sum_{k=0}^{63} y(d_pk - 255 + l + k) s(k),   l = -R .. -E-1
+
+``R = min(FAR_REACH, 224)``. The scan is off when ``R <= E``, when the job
+is a false detection and when no reference has been built. The far arrival
+``l_far`` is the smallest ``l`` of that range with
+
+.. code-block:: text
+
+   4 |cf(l)|^2 >= C * 2^-ARRIVAL_SHIFT   and   C > 0
+
+The factor 4 puts the 64-tap power on the scale of the 128-tap ``C``. When
+no far lag qualifies the near placement stands and ``far`` is clear, so a
+job with the scan off gives exactly the decision it gave before.
+
+The short reference is what keeps replicas out. A window 128 lags ahead of
+a path covers only section A's body, which is not correlated with section
+B's first half, and it ends at least one sample before section B's prefix.
+The 128-tap ``c`` has a replica of relative amplitude ``CP / 128`` there,
+``cf`` has none. A path's replica 128 lags later can never precede the path
+itself, so the earliest crossing is a real path. For a path of power ``p``
+relative to the strongest, ``4 |cf|^2`` is about ``p C``, so with
+ARRIVAL_SHIFT 2 a first path down to a quarter of the strongest path's
+power (-6 dB) sets ``far``.
+
+When ``l_far`` exists, ``far`` is set and the frame is placed on the first
+path: ``b0 = d_pk - 255 + l_far``. The fractional timing is then the vertex
+of the parabola through ``|cf|^2`` at ``l_far - 1``, ``l_far`` and
+``l_far + 1``, with the same clamp and scale, and it is zero when
+``l_far = -R`` or ``l_far = -E-1`` or where the curvature is not negative.
+``frac`` always refers to the frame start ``F``.
+
+The symbol windows keep the near placement ``b0n`` in every case. It holds
+the strongest energy inside the prefix reach and demodulates better than a
+window on a weak first path, and every SYMBOL header gives its own window
+time.
+
+Sample ``F`` of a far placement lies up to ``R - E`` samples before the
+job's span, so its input time is read from the stream's history when the
+job is decided. If the history no longer holds sample ``F`` (more than
+1,024 samples of the stream were written after it, which needs many queued
+jobs, see the design notes), the FRAME keeps the near placement and its
+fraction, ``far`` stays set and ``lost`` is set.
 
 Decision
 ~~~~~~~~
+
+``b0`` is ``d_pk - 255 + l_far`` for a far placement and ``b0n`` otherwise.
 
 ============================ ==========================================================
 Item                         Value
 ============================ ==========================================================
 frame start index ``F``      ``b0 - 256 - 2 CP`` (first sample of section A's prefix)
 frame start time             the input time of sample ``F``, exactly
-section-B window start       ``b0 - BACKOFF``
-symbol ``k`` window start    ``b0 - BACKOFF + (k + 1)(256 + CP)``, k = 0 is the FCH
+section-B window start       ``b0n - BACKOFF``
+symbol ``k`` window start    ``b0n - BACKOFF + (k + 1)(256 + CP)``, k = 0 is the FCH
 decided last B sample ``e``  ``b0 + 255``
 ============================ ==========================================================
 
-A FRAME is released on the output exactly ``DECISION_LATENCY = 17,000``
+For example, at 11 Msps with a 1/8 prefix, a direct path 200 samples ahead
+of an echo 3 dB stronger gives ``l_fa`` near 0 and ``l_far`` near -200. The
+FRAME reports the input time of ``b0n - 200 - 320``, ``far`` is set, and
+the section-B window still starts at ``b0n - BACKOFF``.
+
+A FRAME is released on the output exactly ``DECISION_LATENCY = 26,000``
 cycles after the arrival cycle of sample ``e``, while ``m_axis_tready`` stays
 high. The constant is derived as follows.
 
 =============================================================== ==========
 Term                                                            Cycles
 =============================================================== ==========
-``e`` to the posting sample, at most ``2 S + E + 16`` = 128
-samples at 8 Msps (53.125 cycles a sample)                      6,800
+``e`` to the posting sample, at most ``2 S + R + 16`` = 304
+samples at 8 Msps (53.125 cycles a sample)                      16,150
 slot pipeline and CFO estimate                                  96
 31 jobs queued ahead and the job itself, 300 cycles each        9,600
 header hand-over to the output                                  16
-total, rounded up with margin                                   17,000
+total 25,862, rounded up with margin                            26,000
 =============================================================== ==========
 
 A decision that is ready less than 8 cycles before its release cycle goes
@@ -401,13 +455,14 @@ Bits        Field  Meaning
 127:64      time   input time of the frame's first sample
 63:48       cfo    signed, 2^-13 subcarrier spacing
 47:40       frac   signed, 1/128 sample
-39          far    first path may lie beyond the early reach (not yet built, 0)
+39          far    a first path was found beyond the early reach (far scan)
 38          late   released after its due cycle
 37          low    ``M(d_pk) < 2 THR128``
 36:32       metric ``min(31, floor(32 M(d_pk)))``
 31:16       frame  found frames of the stream since the global reset, before this one
 15:12       epoch  the stream's epoch when the job was posted
-11:0        0
+11          lost   ``far`` set, but sample ``F`` had left the history, near placement
+10:0        0
 =========== ====== =============================================================
 
 SYMBOL header (``tuser = 1``):
