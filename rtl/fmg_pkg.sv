@@ -62,6 +62,7 @@ package fmg_pkg;
   localparam int unsigned FRAC_SHIFT_W = 3;
   localparam int unsigned ALPHA_SHIFT_W = 2;
   localparam int unsigned SYMBOLS_W = 8;
+  localparam int unsigned FAR_REACH_W = 8;
 
   // Prefix 1/4, 1/8, 1/16, 1/32
   typedef enum logic [CP_SEL_W-1:0] {
@@ -137,6 +138,7 @@ package fmg_pkg;
     logic [FRAC_SHIFT_W-1:0]  arrival_shift;
     logic [BACKOFF_W-1:0]     backoff;
     logic [SYMBOLS_W-1:0]     symbols;
+    logic [FAR_REACH_W-1:0]   far_reach;
   } stream_cfg_t;
 
   // Slot pipeline to correlator
@@ -251,7 +253,8 @@ package fmg_pkg;
     quality_t                 quality;
     logic [FRAME_COUNT_W-1:0] frame_count;
     logic [EPOCH_W-1:0]       epoch;
-    logic [11:0]              reserved;
+    logic                     far_lost;
+    logic [10:0]              reserved;
   } frame_header_t;
 
   // SYMBOL header beat
@@ -359,7 +362,7 @@ package fmg_pkg;
   } record_beat_t;
 
   // Fixed decision latency in cycles
-  localparam int unsigned DECISION_LATENCY = 17000;
+  localparam int unsigned DECISION_LATENCY = 26400;
   localparam int unsigned NCO_LATENCY = 6;
 
 endpackage

@@ -127,7 +127,7 @@ module fmg_regs
   } threshold_reg_t;
 
   typedef struct packed {
-    logic [7:0]              reserved_24;
+    logic [FAR_REACH_W-1:0]  far_reach;
     logic [SYMBOLS_W-1:0]    symbols;
     logic [1:0]              reserved_14;
     logic [BACKOFF_W-1:0]    backoff;
@@ -161,12 +161,14 @@ module fmg_regs
   };
   localparam threshold_reg_t THRESHOLD_RESET = '{thr128: 16'h4000, thr64: 16'h6000};
   localparam placement_reg_t PLACEMENT_RESET = '{
+      far_reach: FAR_REACH_W'(224),
       symbols: SYMBOLS_W'(4),
       backoff: BACKOFF_W'(4),
       arrival_shift: FRAC_SHIFT_W'(2),
       default: '0
   };
   localparam placement_reg_t PLACEMENT_WRITABLE = '{
+      far_reach: '1,
       symbols: '1,
       backoff: '1,
       arrival_shift: '1,
@@ -176,6 +178,7 @@ module fmg_regs
   localparam logic [SEARCH_HALF_W-1:0] SEARCH_HALF_MAX = SEARCH_HALF_W'(32);
   localparam logic [XWIN_W-1:0] XCORR_EARLY_MAX = XWIN_W'(48);
   localparam logic [SYMBOLS_W-1:0] SYMBOLS_MAX = SYMBOLS_W'(200);
+  localparam logic [FAR_REACH_W-1:0] FAR_REACH_MAX = FAR_REACH_W'(224);
 
   localparam logic [31:0] ID_VALUE = 32'h464D_4701;
   localparam logic [31:0] PARAMS_VALUE = {
@@ -600,6 +603,8 @@ module fmg_regs
         cfg.arrival_shift = placement_q[s].arrival_shift;
         cfg.backoff = placement_q[s].backoff;
         cfg.symbols = placement_q[s].symbols > SYMBOLS_MAX ? SYMBOLS_MAX : placement_q[s].symbols;
+        cfg.far_reach = placement_q[s].far_reach > FAR_REACH_MAX ?
+            FAR_REACH_MAX : placement_q[s].far_reach;
       end
 
       assign regs_all_cfg[s] = cfg;
@@ -615,7 +620,8 @@ module fmg_regs
               xcorr_early: CONFIG_RESET.xcorr_early,
               arrival_shift: PLACEMENT_RESET.arrival_shift,
               backoff: PLACEMENT_RESET.backoff,
-              symbols: PLACEMENT_RESET.symbols
+              symbols: PLACEMENT_RESET.symbols,
+              far_reach: PLACEMENT_RESET.far_reach
           };
     end
   end

@@ -13,8 +13,8 @@ module tb_fmg_regs
   localparam logic [31:0] CONFIG_RESET = 32'h2020_2114;
   localparam logic [31:0] CONFIG_MASK = 32'h7F3F_7F37;
   localparam logic [31:0] THRESHOLD_RESET = 32'h4000_6000;
-  localparam logic [31:0] PLACEMENT_RESET = 32'h0004_0402;
-  localparam logic [31:0] PLACEMENT_MASK = 32'h00FF_3F07;
+  localparam logic [31:0] PLACEMENT_RESET = 32'hE004_0402;
+  localparam logic [31:0] PLACEMENT_MASK = 32'hFFFF_3F07;
 
   localparam logic [15:0] ADDR_ID = 16'h0000;
   localparam logic [15:0] ADDR_PARAMS = 16'h0004;
@@ -560,7 +560,7 @@ module tb_fmg_regs
             && regs_all_cfg[s].search_half == 6'd32 && regs_all_cfg[s].xcorr_early == 7'd32
             && regs_all_cfg[s].thr64 == 16'h6000 && regs_all_cfg[s].thr128 == 16'h4000
             && regs_all_cfg[s].arrival_shift == 3'd2 && regs_all_cfg[s].backoff == 6'd4
-            && regs_all_cfg[s].symbols == 8'd4,
+            && regs_all_cfg[s].symbols == 8'd4 && regs_all_cfg[s].far_reach == 8'd224,
           $sformatf("reset configuration of stream %0d", s));
     end
   endtask
@@ -582,7 +582,8 @@ module tb_fmg_regs
             && regs_all_cfg[s].thr128 == threshold_model[s][31:16]
             && regs_all_cfg[s].arrival_shift == place_word[2:0]
             && regs_all_cfg[s].backoff == place_word[13:8]
-            && regs_all_cfg[s].symbols == (place_word[23:16] > 200 ? 8'd200 : place_word[23:16]),
+            && regs_all_cfg[s].symbols == (place_word[23:16] > 200 ? 8'd200 : place_word[23:16])
+            && regs_all_cfg[s].far_reach == (place_word[31:24] > 224 ? 8'd224 : place_word[31:24]),
           $sformatf("configuration outputs of stream %0d", s));
     end
   endfunction
@@ -614,6 +615,16 @@ module tb_fmg_regs
     idle_cycles(1);
     check(regs_all_cfg[0].symbols == 8'd199, "SYMBOLS 199");
     read_expect(stream_addr(0, OFFSET_PLACEMENT), 32'h00C7_0000);
+    write_ok(stream_addr(0, OFFSET_PLACEMENT), 32'hE100_0000);
+    idle_cycles(1);
+    check(regs_all_cfg[0].far_reach == 8'd224, "FAR_REACH 225 acts as 224");
+    write_ok(stream_addr(0, OFFSET_PLACEMENT), 32'hE000_0000);
+    idle_cycles(1);
+    check(regs_all_cfg[0].far_reach == 8'd224, "FAR_REACH 224");
+    write_ok(stream_addr(0, OFFSET_PLACEMENT), 32'hDF00_0000);
+    idle_cycles(1);
+    check(regs_all_cfg[0].far_reach == 8'd223, "FAR_REACH 223");
+    read_expect(stream_addr(0, OFFSET_PLACEMENT), 32'hDF00_0000);
 
     write_ok(ADDR_IRQ_ENABLE, 32'hFFFF_FFFF);
     read_expect(ADDR_IRQ_ENABLE, 32'h3FF);
