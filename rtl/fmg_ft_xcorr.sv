@@ -30,7 +30,19 @@ module fmg_ft_xcorr
     output logic                    at_edge,
     output logic        [MAG_W-1:0] mag_before,
     output logic        [MAG_W-1:0] mag_at,
-    output logic        [MAG_W-1:0] mag_after
+    output logic        [MAG_W-1:0] mag_after,
+
+    output logic signed [LAG_W-1:0] peak_lag,
+    output logic                    peak_edge,
+    output logic        [MAG_W-1:0] peak_before_mag,
+    output logic        [MAG_W-1:0] peak_at_mag,
+    output logic        [MAG_W-1:0] peak_after_mag,
+
+    output logic                shift_valid,
+    output logic [XSHIFT_W-1:0] shift,
+    output logic                max_valid,
+    output logic [   MAG_W-1:0] half_max,
+    output logic                max_zero
 );
 
   localparam int unsigned WINDOW = 72;
@@ -40,10 +52,9 @@ module fmg_ft_xcorr
   localparam int unsigned STEP_W = 7;
   localparam int unsigned GROUPS = NUM_LAGS / 4;
   localparam int unsigned GROUP_W = 5;
-  localparam int unsigned PRODUCT_W = SAMPLE_W_MAX + 2;
-  localparam int unsigned PAIR_W = SAMPLE_W_MAX + 3;
+  localparam int unsigned PAIR_W = SAMPLE_W_MAX + 2;
   localparam int unsigned SCALED_W = 16;
-  localparam int unsigned SHIFT_W = 5;
+  localparam int unsigned SHIFT_W = XSHIFT_W;
   localparam int unsigned INDEX_W_LAG = 7;
 
   typedef enum logic [3:0] {
@@ -65,9 +76,11 @@ module fmg_ft_xcorr
   logic         [INDEX_W_LAG-1:0] lag_last_q;
   logic         [   NUM_LAGS-1:0] lag_valid_q;
 
-  cplx16_t                        window_q      [  WINDOW];
+  half_t                          window_q      [  WINDOW];
   logic                           run_q1;
   logic                           clear_q1;
+  logic                           negate_re_q1;
+  logic                           negate_im_q1;
   logic signed  [     PAIR_W-1:0] pair_re_q1    [NUM_LAGS];
   logic signed  [     PAIR_W-1:0] pair_im_q1    [NUM_LAGS];
   logic signed  [     XACC_W-1:0] acc_re_q      [NUM_LAGS];
@@ -90,6 +103,10 @@ module fmg_ft_xcorr
   logic         [      MAG_W-1:0] threshold;
   logic                           hit_found_q;
   logic         [INDEX_W_LAG-1:0] hit_q;
+  logic                           peak_found_q;
+  logic         [INDEX_W_LAG-1:0] peak_q;
+  logic         [INDEX_W_LAG-1:0] peak_before;
+  logic         [INDEX_W_LAG-1:0] peak_after;
 
   logic         [            5:0] tap_pair;
   logic         [    GROUP_W-1:0] group_index;
@@ -100,6 +117,8 @@ module fmg_ft_xcorr
   assign group_index = (group_q < GROUP_W'(GROUPS)) ? group_q : '0;
   assign hit_before = (hit_q == '0) ? '0 : hit_q - 1'b1;
   assign hit_after = (hit_q >= INDEX_W_LAG'(NUM_LAGS - 1)) ? hit_q : hit_q + 1'b1;
+  assign peak_before = (peak_q == '0) ? '0 : peak_q - 1'b1;
+  assign peak_after = (peak_q >= INDEX_W_LAG'(NUM_LAGS - 1)) ? peak_q : peak_q + 1'b1;
 
   // Buffer reads: the prefill words back to back, then one word every other step
   always_comb begin
@@ -120,15 +139,17 @@ module fmg_ft_xcorr
   // Control
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q     <= XCORR_IDLE;
-      step_q      <= '0;
-      origin_q    <= '0;
-      lag_first_q <= '0;
-      lag_last_q  <= '0;
-      lag_valid_q <= '0;
-      group_q     <= '0;
-      hit_found_q <= 1'b0;
-      hit_q       <= '0;
+      state_q      <= XCORR_IDLE;
+      step_q       <= '0;
+      origin_q     <= '0;
+      lag_first_q  <= '0;
+      lag_last_q   <= '0;
+      lag_valid_q  <= '0;
+      group_q      <= '0;
+      hit_found_q  <= 1'b0;
+      hit_q        <= '0;
+      peak_found_q <= 1'b0;
+      peak_q       <= '0;
     end else begin
       unique case (state_q)
         XCORR_IDLE: begin
@@ -176,19 +197,26 @@ module fmg_ft_xcorr
             group_q <= group_q + 1'b1;
           end
           if (group_q == GROUP_W'(GROUPS) && group_valid_q == '0) begin
-            state_q     <= XCORR_SCAN;
-            group_q     <= '0;
-            hit_found_q <= 1'b0;
+            state_q      <= XCORR_SCAN;
+            group_q      <= '0;
+            hit_found_q  <= 1'b0;
+            peak_found_q <= 1'b0;
           end
         end
+        // The first arrival, and the peak (the earliest lag holding the maximum)
         XCORR_SCAN: begin
-          if (!hit_found_q) begin
+          if (!hit_found_q || !peak_found_q) begin
             group_q <= group_q + 1'b1;
             for (int unit = 3; unit >= 0; unit--) begin
-              if (lag_valid_q[{group_index, 2'(unit)}] &&
+              if (!hit_found_q && lag_valid_q[{group_index, 2'(unit)}] &&
                   mag_q[{group_index, 2'(unit)}] >= threshold) begin
                 hit_q       <= INDEX_W_LAG'({group_index, 2'(unit)});
                 hit_found_q <= 1'b1;
+              end
+              if (!peak_found_q && lag_valid_q[{group_index, 2'(unit)}] &&
+                  mag_q[{group_index, 2'(unit)}] >= max_q) begin
+                peak_q       <= INDEX_W_LAG'({group_index, 2'(unit)});
+                peak_found_q <= 1'b1;
               end
             end
           end else begin
@@ -212,89 +240,74 @@ module fmg_ft_xcorr
           window_q[index] <= window_q[index+4];
         end
         for (int lane = 0; lane < 4; lane++) begin
-          window_q[WINDOW-4+lane] <= clean_data[lane];
+          window_q[WINDOW-4+lane] <= split(clean_data[lane]);
         end
       end else begin
         for (int index = 0; index < WINDOW - 2; index++) begin
           window_q[index] <= window_q[index+2];
         end
-        window_q[WINDOW-2] <= clean_data[{tap_pair[0], 1'b0}];
-        window_q[WINDOW-1] <= clean_data[{tap_pair[0], 1'b1}];
+        window_q[WINDOW-2] <= split(clean_data[{tap_pair[0], 1'b0}]);
+        window_q[WINDOW-1] <= split(clean_data[{tap_pair[0], 1'b1}]);
       end
     end
   end
 
-  // Tap products and pair sums
-  function automatic logic signed [PRODUCT_W-1:0] times_sign_re(cplx16_t sample, logic negate_re,
-                                                                logic negate_im);
-    logic signed [PRODUCT_W-1:0] re;
-    logic signed [PRODUCT_W-1:0] im;
-    re = PRODUCT_W'(sample.re);
-    im = PRODUCT_W'(sample.im);
-    unique case ({
-      negate_re, negate_im
-    })
-      2'b00:   return re + im;
-      2'b01:   return re - im;
-      2'b10:   return im - re;
-      default: return -re - im;
-    endcase
-  endfunction
-
-  function automatic logic signed [PRODUCT_W-1:0] times_sign_im(cplx16_t sample, logic negate_re,
-                                                                logic negate_im);
-    logic signed [PRODUCT_W-1:0] re;
-    logic signed [PRODUCT_W-1:0] im;
-    re = PRODUCT_W'(sample.re);
-    im = PRODUCT_W'(sample.im);
-    unique case ({
-      negate_re, negate_im
-    })
-      2'b00:   return im - re;
-      2'b01:   return im + re;
-      2'b10:   return -im - re;
-      default: return re - im;
-    endcase
-  endfunction
-
-  // The two tap products and their sum share one stage, each add is 18 bits
+  // Tap pairs: x s = a X + j (-b) Y with X, Y the sum or difference, one add
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_q1     <= 1'b0;
-      clear_q1   <= 1'b0;
-      pair_re_q1 <= '{default: '0};
-      pair_im_q1 <= '{default: '0};
+      run_q1       <= 1'b0;
+      clear_q1     <= 1'b0;
+      negate_re_q1 <= 1'b0;
+      negate_im_q1 <= 1'b0;
+      pair_re_q1   <= '{default: '0};
+      pair_im_q1   <= '{default: '0};
     end else begin
-      run_q1   <= state_q == XCORR_RUN && step_q > STEP_W'(PREFILL_WORDS);
+      logic run;
+      logic first_re;
+      logic first_im;
+      logic second_re;
+      logic second_im;
+      run = state_q == XCORR_RUN && step_q > STEP_W'(PREFILL_WORDS);
+      first_re = sign_re[{tap_pair, 1'b0}];
+      first_im = sign_im[{tap_pair, 1'b0}];
+      second_re = sign_re[{tap_pair, 1'b1}];
+      second_im = sign_im[{tap_pair, 1'b1}];
+      run_q1   <= run;
       clear_q1 <= state_q == XCORR_RUN && step_q == STEP_W'(PREFILL_WORDS + 1);
-      if (state_q == XCORR_RUN && step_q > STEP_W'(PREFILL_WORDS)) begin
+      if (run) begin
+        negate_re_q1 <= first_re;
+        negate_im_q1 <= !first_im;
         for (int lag = 0; lag < NUM_LAGS; lag++) begin
-          pair_re_q1[lag] <= PAIR_W'(times_sign_re(
-              window_q[lag], sign_re[{tap_pair, 1'b0}], sign_im[{tap_pair, 1'b0}]
-          )) + PAIR_W'(times_sign_re(
-              window_q[lag+1], sign_re[{tap_pair, 1'b1}], sign_im[{tap_pair, 1'b1}]
-          ));
-          pair_im_q1[lag] <= PAIR_W'(times_sign_im(
-              window_q[lag], sign_re[{tap_pair, 1'b0}], sign_im[{tap_pair, 1'b0}]
-          )) + PAIR_W'(times_sign_im(
-              window_q[lag+1], sign_re[{tap_pair, 1'b1}], sign_im[{tap_pair, 1'b1}]
-          ));
+          logic signed [PAIR_W-1:0] first_x;
+          logic signed [PAIR_W-1:0] first_y;
+          logic signed [PAIR_W-1:0] second_x;
+          logic signed [PAIR_W-1:0] second_y;
+          first_x = PAIR_W'((first_re == first_im) ? window_q[lag].sum : window_q[lag].diff);
+          first_y = PAIR_W'((first_re == first_im) ? window_q[lag].diff : window_q[lag].sum);
+          second_x = PAIR_W'((second_re == second_im) ? window_q[lag+1].sum : window_q[lag+1].diff);
+          second_y = PAIR_W'((second_re == second_im) ? window_q[lag+1].diff : window_q[lag+1].sum);
+          pair_re_q1[lag] <= (first_re == second_re) ? first_x + second_x : first_x - second_x;
+          pair_im_q1[lag] <= (first_im == second_im) ? first_y + second_y : first_y - second_y;
         end
       end
     end
   end
 
-  // Lag accumulators
+  // Lag accumulators, the pair's outer sign applied here
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acc_re_q <= '{default: '0};
       acc_im_q <= '{default: '0};
-    end else begin
-      if (run_q1) begin
-        for (int lag = 0; lag < NUM_LAGS; lag++) begin
-          acc_re_q[lag] <= (clear_q1 ? '0 : acc_re_q[lag]) + XACC_W'(pair_re_q1[lag]);
-          acc_im_q[lag] <= (clear_q1 ? '0 : acc_im_q[lag]) + XACC_W'(pair_im_q1[lag]);
-        end
+    end else if (run_q1) begin
+      for (int lag = 0; lag < NUM_LAGS; lag++) begin
+        logic signed [XACC_W-1:0] base_re;
+        logic signed [XACC_W-1:0] base_im;
+        base_re = clear_q1 ? '0 : acc_re_q[lag];
+        base_im = clear_q1 ? '0 : acc_im_q[lag];
+        acc_re_q[lag] <= negate_re_q1 ? base_re - XACC_W'(pair_re_q1[lag]) :
+            base_re + XACC_W'(pair_re_q1[lag]);
+        acc_im_q[lag] <= negate_im_q1 ? base_im - XACC_W'(pair_im_q1[lag]) :
+            base_im + XACC_W'(pair_im_q1[lag]);
       end
     end
   end
@@ -383,19 +396,36 @@ module fmg_ft_xcorr
   // Result
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      arrival_lag <= '0;
-      at_edge     <= 1'b0;
-      mag_before  <= '0;
-      mag_at      <= '0;
-      mag_after   <= '0;
+      arrival_lag     <= '0;
+      at_edge         <= 1'b0;
+      mag_before      <= '0;
+      mag_at          <= '0;
+      mag_after       <= '0;
+      peak_lag        <= '0;
+      peak_edge       <= 1'b0;
+      peak_before_mag <= '0;
+      peak_at_mag     <= '0;
+      peak_after_mag  <= '0;
     end else if (state_q == XCORR_FETCH) begin
-      arrival_lag <= LAG_W'(hit_q) - LAG_W'(lag_first_q) - LAG_W'(early);
-      at_edge     <= hit_q == lag_first_q || hit_q == lag_last_q;
-      mag_before  <= (hit_q == lag_first_q) ? '0 : mag_q[hit_before];
-      mag_at      <= mag_q[hit_q];
-      mag_after   <= (hit_q == lag_last_q) ? '0 : mag_q[hit_after];
+      arrival_lag     <= LAG_W'(hit_q) - LAG_W'(lag_first_q) - LAG_W'(early);
+      at_edge         <= hit_q == lag_first_q || hit_q == lag_last_q;
+      mag_before      <= (hit_q == lag_first_q) ? '0 : mag_q[hit_before];
+      mag_at          <= mag_q[hit_q];
+      mag_after       <= (hit_q == lag_last_q) ? '0 : mag_q[hit_after];
+      peak_lag        <= LAG_W'(peak_q) - LAG_W'(lag_first_q) - LAG_W'(early);
+      peak_edge       <= peak_q == lag_first_q || peak_q == lag_last_q;
+      peak_before_mag <= (peak_q == lag_first_q) ? '0 : mag_q[peak_before];
+      peak_at_mag     <= mag_q[peak_q];
+      peak_after_mag  <= (peak_q == lag_last_q) ? '0 : mag_q[peak_after];
     end
   end
+
+  // For the far scan, which shares the shift and takes half the maximum
+  assign shift_valid = state_q == XCORR_RANGE && step_q == STEP_W'(1);
+  assign shift = shift_q;
+  assign max_valid = state_q == XCORR_MAGS && group_q == GROUP_W'(GROUPS) && group_valid_q == '0;
+  assign half_max = max_q >> 1;
+  assign max_zero = max_q == '0;
 
   assign busy = state_q != XCORR_IDLE;
   assign done = state_q == XCORR_DONE;
