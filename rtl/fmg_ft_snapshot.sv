@@ -2,9 +2,10 @@
 //
 // We read the 64 history columns of the job's stream in order and hand each
 // column to one of four lane writers, so column q fills buffer lane q mod 4.
-// A writer walks its twelve entries one a cycle, drops what lies outside the
-// span or before valid_from, derotates through its NCO lane and writes both
-// the clean sample and the sample plus the scaled section-B reference.
+// A writer walks its twelve entries one a cycle (thirteen in the first four
+// columns, for the positions just past the buffer), drops what lies outside
+// the span or before valid_from, derotates through its NCO lane and writes
+// both the clean sample and the sample plus the scaled section-B reference.
 module fmg_ft_snapshot
   import fmg_pkg::*;
   import fmg_ft_pkg::*;
@@ -15,6 +16,7 @@ module fmg_ft_snapshot
     input logic    start,
     input ft_job_t start_job,
     input logic    ref_ready,
+    input logic    pause,
 
     output hist_req_t ft_hist_req,
     input  logic      hist_ft_grant,
@@ -31,14 +33,16 @@ module fmg_ft_snapshot
     output cplx_pseudo_t [BUF_LANES-1:0]             write_pseudo,
     output side_t        [BUF_LANES-1:0]             write_side,
 
-    output logic    busy,
-    output logic    done,
-    output ft_ctx_t done_ctx
+    output logic                    busy,
+    output logic                    done,
+    output ft_ctx_t                 done_ctx,
+    output side_t   [BUF_LANES-1:0] done_tail
 );
 
   localparam int unsigned LANE_W = $clog2(BUF_LANES);
   localparam int unsigned COOLDOWN = ENTRIES_USED - 1;
-  localparam int unsigned COUNT_W = $clog2(ENTRIES_USED + 1);
+  localparam int unsigned COUNT_W = $clog2(ENTRIES_USED + 2);
+  localparam int unsigned BUF_POSITIONS = BUF_WORDS * BUF_LANES;
   localparam int unsigned SHIFT_W = 5;
   localparam int unsigned SHIFT_MAX = 18;
   localparam logic signed [6:0] EXPONENT_TOP = 7'sd2;
@@ -76,6 +80,7 @@ module fmg_ft_snapshot
 
   // Column requests
   logic         [         HIST_COL_W:0]                           issue_q;
+  logic                                                           held_q;
   logic         [        BUF_LANES-1:0][  COUNT_W-1:0]            cooldown_q;
   logic                                                           request;
   logic                                                           granted;
@@ -110,11 +115,15 @@ module fmg_ft_snapshot
   cplx16_t      [        BUF_LANES-1:0]                           nco_sample;
 
   logic                                                           drained;
+  logic         [        BUF_LANES-1:0]                           in_buffer;
+  side_t        [        BUF_LANES-1:0]                           tail_q;
+  logic                                                           own_response;
 
   // Derived job numbers
   logic         [                  6:0]                           cp;
   logic         [                  5:0]                           search;
   logic         [                  5:0]                           early;
+  logic         [                  7:0]                           reach;
   logic signed  [                  6:0]                           pseudo_exponent;
 
   assign cp = cp_length(start_job.cfg.cp_sel);
@@ -122,6 +131,8 @@ module fmg_ft_snapshot
       6'(SEARCH_MAX) : 6'(start_job.cfg.search_half);
   assign early = (start_job.cfg.xcorr_early > XWIN_W'(EARLY_MAX)) ?
       6'(EARLY_MAX) : 6'(start_job.cfg.xcorr_early);
+  assign reach = (start_job.cfg.far_reach > FAR_REACH_W'(FAR_MAX)) ?
+      8'(FAR_MAX) : 8'(start_job.cfg.far_reach);
   assign pseudo_exponent = 7'(start_job.rms_exponent) - 7'(start_job.cfg.alpha_shift);
 
   // Job setup
@@ -148,6 +159,7 @@ module fmg_ft_snapshot
             ctx_q.job       <= start_job;
             ctx_q.cp        <= cp;
             ctx_q.early     <= early;
+            ctx_q.reach     <= reach;
             ctx_q.ref_used  <= ref_ready;
             ctx_q.first_pos <= POS_W'(early) + POS_W'(515) + POS_W'({cp, 1'b0});
             back_q          <= POS_W'(search);
@@ -186,7 +198,7 @@ module fmg_ft_snapshot
           endcase
         end
         SNAP_COLUMNS: begin
-          if (hist_ft_valid) begin
+          if (own_response) begin
             ctx_q.latest_time <= hist_ft_rsp.latest_time;
           end
           if (drained) begin
@@ -198,10 +210,12 @@ module fmg_ft_snapshot
     end
   end
 
-  // Column requests, held until granted
+  // Column requests, held until granted. A pause stops only requests not yet
+  // raised, because a raised one must stay until its grant.
   assign request = state_q == SNAP_COLUMNS && !issue_q[HIST_COL_W] &&
-      cooldown_q[issue_q[LANE_W-1:0]] == '0;
+      cooldown_q[issue_q[LANE_W-1:0]] == '0 && (!pause || held_q);
   assign granted = request && hist_ft_grant;
+  assign own_response = hist_ft_valid && pending_valid_q[HIST_READ_LATENCY-1];
 
   always_comb begin
     ft_hist_req        = '0;
@@ -213,13 +227,15 @@ module fmg_ft_snapshot
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_q         <= '0;
+      held_q          <= 1'b0;
       cooldown_q      <= '0;
       pending_valid_q <= '0;
       pending_q       <= '0;
     end else begin
+      held_q <= request && !hist_ft_grant;
       for (int lane = 0; lane < BUF_LANES; lane++) begin
         if (granted && issue_q[LANE_W-1:0] == LANE_W'(lane)) begin
-          cooldown_q[lane] <= COUNT_W'(COOLDOWN);
+          cooldown_q[lane] <= COUNT_W'(COOLDOWN) + COUNT_W'(issue_q < (HIST_COL_W + 1)'(BUF_LANES));
         end else if (cooldown_q[lane] != '0) begin
           cooldown_q[lane] <= cooldown_q[lane] - 1'b1;
         end
@@ -252,7 +268,7 @@ module fmg_ft_snapshot
   end
 
   for (genvar lane = 0; lane < BUF_LANES; lane++) begin : g_response
-    assign response_lane[lane] = hist_ft_valid &&
+    assign response_lane[lane] = own_response &&
         pending_q[HIST_READ_LATENCY-1].q[LANE_W-1:0] == LANE_W'(lane);
   end
 
@@ -295,11 +311,12 @@ module fmg_ft_snapshot
           lane_count_q[lane] <= lane_count_q[lane] - 1'b1;
         end
         if (response_lane[lane]) begin
-          column_q[lane]     <= hist_ft_rsp.column;
-          entry_q[lane]      <= response_entry;
-          lane_pos_q[lane]   <= POS_W'(pending_q[HIST_READ_LATENCY-1].q);
-          lane_gap_q[lane]   <= pending_q[HIST_READ_LATENCY-1].valid_gap;
-          lane_count_q[lane] <= COUNT_W'(ENTRIES_USED);
+          column_q[lane] <= hist_ft_rsp.column;
+          entry_q[lane] <= response_entry;
+          lane_pos_q[lane] <= POS_W'(pending_q[HIST_READ_LATENCY-1].q);
+          lane_gap_q[lane] <= pending_q[HIST_READ_LATENCY-1].valid_gap;
+          lane_count_q[lane] <= COUNT_W'(ENTRIES_USED) +
+              COUNT_W'(pending_q[HIST_READ_LATENCY-1].q < HIST_COL_W'(BUF_LANES));
         end
       end
     end
@@ -373,15 +390,31 @@ module fmg_ft_snapshot
     end
   endfunction
 
-  // Buffer write
+  // Buffer write. The first four columns have a thirteenth entry past the
+  // buffer, whose time and arrival bits go to the tail registers instead.
   for (genvar lane = 0; lane < BUF_LANES; lane++) begin : g_write
-    assign write_valid[lane]     = nco_valid[lane];
+    assign in_buffer[lane]       = delay_pos_q[PIPE][lane] < POS_W'(BUF_POSITIONS);
+    assign write_valid[lane]     = nco_valid[lane] && in_buffer[lane];
     assign write_word[lane]      = WORD_W'(delay_pos_q[PIPE][lane] >> 2);
     assign write_clean[lane]     = nco_sample[lane];
     assign write_pseudo[lane].re = add_pseudo(nco_sample[lane].re, pseudo_q[PIPE][lane].re);
     assign write_pseudo[lane].im = add_pseudo(nco_sample[lane].im, pseudo_q[PIPE][lane].im);
     assign write_side[lane]      = delay_side_q[PIPE][lane];
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_q <= '0;
+    end else begin
+      for (int lane = 0; lane < BUF_LANES; lane++) begin
+        if (nco_valid[lane] && !in_buffer[lane]) begin
+          tail_q[lane] <= delay_side_q[PIPE][lane];
+        end
+      end
+    end
+  end
+
+  assign done_tail = tail_q;
 
   assign drained = issue_q[HIST_COL_W] && pending_valid_q == '0 && lane_count_q == '0 &&
       valid_q1 == '0 && delay_valid_q == '0;
