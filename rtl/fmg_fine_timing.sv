@@ -3,9 +3,10 @@
 // Jobs from the CFO unit are queued and served in order. Each job's history
 // span is copied, derotated, into one of two buffers while the previous job
 // is searched in the other: first the combined metric with the pseudo-path,
-// then the sign-reference cross-correlation for the first arrival. The
-// decision goes to the scheduler and the window reader, and a found frame's
-// header goes to the output buffer with its release cycle.
+// then the near and far sign-reference cross-correlations side by side. A far
+// first arrival has its start time read from the history. The decision goes
+// to the scheduler and the window reader, and a found frame's header goes to
+// the output buffer with its release cycle.
 module fmg_fine_timing
   import fmg_pkg::*;
   import fmg_ft_pkg::*;
@@ -53,107 +54,160 @@ module fmg_fine_timing
     SEARCH_METRIC,
     SEARCH_XCORR,
     SEARCH_SIDE,
+    SEARCH_HISTORY,
     SEARCH_HANDOFF
   } search_state_e;
 
+  localparam int unsigned BUF_POSITIONS = BUF_WORDS * BUF_LANES;
+
   // Queue and take
-  logic                                         queue_pop;
-  logic                                         queue_pop_valid;
-  ft_job_t                                      queue_pop_job;
-  logic                                         queue_empty;
+  logic                                                 queue_pop;
+  logic                                                 queue_pop_valid;
+  ft_job_t                                              queue_pop_job;
+  logic                                                 queue_empty;
   // Watched by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                         queue_full;
+  logic                                                 queue_full;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                         take_pending_q;
-  logic                                         take_stale;
-  logic                                         stale_hold_q;
+  logic                                                 take_pending_q;
+  logic                                                 take_stale;
+  logic                                                 stale_hold_q;
 
   // Buffers
-  logic                                         write_select_q;
-  logic                                         read_select_q;
-  logic          [          1:0]                buffer_full_q;
-  ft_ctx_t       [          1:0]                buffer_ctx_q;
-  ft_ctx_t                                      ctx;
+  logic                                                 write_select_q;
+  logic                                                 read_select_q;
+  logic          [                  1:0]                buffer_full_q;
+  ft_ctx_t       [                  1:0]                buffer_ctx_q;
+  side_t         [                  1:0][BUF_LANES-1:0] buffer_tail_q;
+  ft_ctx_t                                              ctx;
 
   // Reference
-  logic          [BUF_LANES-1:0]                ref_read;
-  logic          [BUF_LANES-1:0][    BIN_W-1:0] ref_address;
-  cplx16_t       [BUF_LANES-1:0]                ref_data;
-  logic          [     TAPS-1:0]                sign_re;
-  logic          [     TAPS-1:0]                sign_im;
+  logic          [        BUF_LANES-1:0]                ref_read;
+  logic          [        BUF_LANES-1:0][    BIN_W-1:0] ref_address;
+  cplx16_t       [        BUF_LANES-1:0]                ref_data;
+  logic          [             TAPS-1:0]                sign_re;
+  logic          [             TAPS-1:0]                sign_im;
 
   // Snapshot
-  logic                                         snapshot_start;
-  logic                                         snapshot_busy;
-  logic                                         snapshot_done;
-  ft_ctx_t                                      snapshot_ctx;
-  logic          [BUF_LANES-1:0]                write_valid;
-  logic          [BUF_LANES-1:0][   WORD_W-1:0] write_word;
-  cplx16_t       [BUF_LANES-1:0]                write_clean;
-  cplx_pseudo_t  [BUF_LANES-1:0]                write_pseudo;
-  side_t         [BUF_LANES-1:0]                write_side;
+  logic                                                 snapshot_start;
+  logic                                                 snapshot_busy;
+  logic                                                 snapshot_done;
+  ft_ctx_t                                              snapshot_ctx;
+  side_t         [        BUF_LANES-1:0]                snapshot_tail;
+  hist_req_t                                            snapshot_req;
+  logic          [        BUF_LANES-1:0]                write_valid;
+  logic          [        BUF_LANES-1:0][   WORD_W-1:0] write_word;
+  cplx16_t       [        BUF_LANES-1:0]                write_clean;
+  cplx_pseudo_t  [        BUF_LANES-1:0]                write_pseudo;
+  side_t         [        BUF_LANES-1:0]                write_side;
 
   // Buffer reads
-  logic          [          1:0]                clean_read;
-  logic          [          1:0][   WORD_W-1:0] clean_word;
-  cplx16_t       [          1:0][BUF_LANES-1:0] clean_data;
-  logic          [          1:0]                pseudo_read;
-  logic          [          1:0][   WORD_W-1:0] pseudo_word;
-  cplx_pseudo_t  [          1:0][BUF_LANES-1:0] pseudo_data;
-  logic          [          1:0]                metric_clean_read;
-  logic          [          1:0][   WORD_W-1:0] metric_clean_word;
-  logic                                         xcorr_clean_read;
-  logic          [   WORD_W-1:0]                xcorr_clean_word;
-  logic                                         side_read;
-  logic          [   WORD_W-1:0]                side_word;
-  side_t         [BUF_LANES-1:0]                side_data;
+  logic          [                  1:0]                clean_read;
+  logic          [                  1:0][   WORD_W-1:0] clean_word;
+  cplx16_t       [                  1:0][BUF_LANES-1:0] clean_data;
+  logic          [                  1:0]                pseudo_read;
+  logic          [                  1:0][   WORD_W-1:0] pseudo_word;
+  cplx_pseudo_t  [                  1:0][BUF_LANES-1:0] pseudo_data;
+  logic          [                  1:0]                metric_clean_read;
+  logic          [                  1:0][   WORD_W-1:0] metric_clean_word;
+  logic                                                 xcorr_clean_read;
+  logic          [           WORD_W-1:0]                xcorr_clean_word;
+  logic                                                 side_read;
+  logic          [           WORD_W-1:0]                side_word;
+  side_t         [        BUF_LANES-1:0]                side_data;
 
   // Search
-  search_state_e                                search_state_q;
-  logic          [          1:0]                side_step_q;
-  logic                                         metric_start;
-  logic                                         metric_done;
-  logic                                         metric_found;
-  logic                                         metric_low;
-  logic          [    POS_W-1:0]                metric_peak_pos;
-  logic          [   MANT_W-1:0]                metric_numerator;
-  logic          [   MANT_W-1:0]                metric_denominator;
-  logic                                         xcorr_start;
-  logic                                         xcorr_busy;
-  logic                                         xcorr_done;
-  logic signed   [    LAG_W-1:0]                xcorr_lag;
-  logic                                         xcorr_edge;
-  logic          [    MAG_W-1:0]                xcorr_before;
-  logic          [    MAG_W-1:0]                xcorr_at;
-  logic          [    MAG_W-1:0]                xcorr_after;
+  search_state_e                                        search_state_q;
+  logic          [                  1:0]                side_step_q;
+  logic                                                 metric_start;
+  logic                                                 metric_done;
+  logic                                                 metric_found;
+  logic                                                 metric_low;
+  logic          [            POS_W-1:0]                metric_peak_pos;
+  logic          [           MANT_W-1:0]                metric_numerator;
+  logic          [           MANT_W-1:0]                metric_denominator;
+  logic                                                 xcorr_start;
+  logic                                                 xcorr_busy;
+  logic                                                 xcorr_done;
+  logic signed   [            LAG_W-1:0]                xcorr_lag;
+  logic                                                 xcorr_edge;
+  logic          [            MAG_W-1:0]                xcorr_before;
+  logic          [            MAG_W-1:0]                xcorr_at;
+  logic          [            MAG_W-1:0]                xcorr_after;
+  logic signed   [            LAG_W-1:0]                xcorr_peak_lag;
+  logic                                                 xcorr_peak_edge;
+  logic          [            MAG_W-1:0]                xcorr_peak_before;
+  logic          [            MAG_W-1:0]                xcorr_peak_at;
+  logic          [            MAG_W-1:0]                xcorr_peak_after;
+  logic signed   [            LAG_W-1:0]                peak_lag_q;
+  logic                                                 peak_edge_q;
+  logic          [        FAR_MAG_W-1:0]                peak_before_q;
+  logic          [        FAR_MAG_W-1:0]                peak_at_q;
+  logic          [        FAR_MAG_W-1:0]                peak_after_q;
+  logic                                                 xcorr_shift_valid;
+  logic          [         XSHIFT_W-1:0]                xcorr_shift;
+  logic                                                 xcorr_max_valid;
+  logic          [            MAG_W-1:0]                xcorr_threshold;
+  logic                                                 xcorr_max_zero;
+  logic                                                 far_clean_read;
+  logic          [           WORD_W-1:0]                far_clean_word;
+  logic                                                 far_busy;
+  logic                                                 far_done;
+  logic                                                 far_found;
+  logic signed   [        FAR_LAG_W-1:0]                far_lag;
+  logic                                                 far_edge;
+  logic          [        FAR_MAG_W-1:0]                far_before;
+  logic          [        FAR_MAG_W-1:0]                far_at;
+  logic          [        FAR_MAG_W-1:0]                far_after;
+  logic                                                 near_done_q;
+  logic                                                 far_done_q;
 
-  logic                                         found_q;
-  logic                                         low_metric_q;
-  logic          [    POS_W-1:0]                peak_pos_q;
-  logic          [   MANT_W-1:0]                numerator_q;
-  logic          [   MANT_W-1:0]                denominator_q;
-  logic signed   [    LAG_W-1:0]                lag_q;
-  logic                                         edge_q;
-  logic          [    MAG_W-1:0]                before_q;
-  logic          [    MAG_W-1:0]                at_q;
-  logic          [    MAG_W-1:0]                after_q;
-  logic signed   [      POS_W:0]                body_pos_q;
-  logic          [    POS_W-1:0]                start_pos_q;
-  logic          [    POS_W-1:0]                end_pos_q;
-  logic          [          1:0]                start_lane_q;
-  logic          [          1:0]                end_lane_q;
-  side_t                                        side_start_q;
+  logic                                                 found_q;
+  logic                                                 low_metric_q;
+  logic          [            POS_W-1:0]                peak_pos_q;
+  logic          [           MANT_W-1:0]                numerator_q;
+  logic          [           MANT_W-1:0]                denominator_q;
+  logic signed   [            LAG_W-1:0]                lag_q;
+  logic                                                 edge_q;
+  logic          [        FAR_MAG_W-1:0]                before_q;
+  logic          [        FAR_MAG_W-1:0]                at_q;
+  logic          [        FAR_MAG_W-1:0]                after_q;
+  logic                                                 far_q;
+  logic                                                 far_lost_q;
+  logic signed   [        FAR_LAG_W-1:0]                far_lag_q;
+  logic                                                 far_edge_q;
+  logic          [        FAR_MAG_W-1:0]                far_before_q;
+  logic          [        FAR_MAG_W-1:0]                far_at_q;
+  logic          [        FAR_MAG_W-1:0]                far_after_q;
+  logic signed   [              POS_W:0]                body_pos_q;
+  logic signed   [              POS_W:0]                near_pos_q;
+  logic                                                 start_timed_q;
+  logic          [          INDEX_W-1:0]                far_start_q;
+  logic                                                 far_read_q;
+  logic          [HIST_READ_LATENCY-1:0]                far_flight_q;
+  logic                                                 far_owns;
+  logic                                                 far_response;
+  logic          [          INDEX_W-1:0]                far_age;
+  side_t                                                side_end;
+  logic                                                 decide_edge;
+  logic          [        FAR_MAG_W-1:0]                decide_before;
+  logic          [        FAR_MAG_W-1:0]                decide_at;
+  logic          [        FAR_MAG_W-1:0]                decide_after;
+  logic          [            POS_W-1:0]                start_pos_q;
+  logic          [            POS_W-1:0]                end_pos_q;
+  logic          [                  1:0]                start_lane_q;
+  logic          [                  1:0]                end_lane_q;
+  side_t                                                side_start_q;
 
   // Decision
-  logic                                         decide_start;
-  logic                                         decide_busy;
-  logic                                         count_frame;
-  logic                                         count_false;
-  logic                                         count_late;
-  logic                                         count_stale;
-  logic          [ STREAM_W-1:0]                count_stream;
-  logic          [ STREAM_W-1:0]                take_stream_q;
+  logic                                                 decide_start;
+  logic                                                 decide_busy;
+  logic                                                 count_frame;
+  logic                                                 count_false;
+  logic                                                 count_late;
+  logic                                                 count_stale;
+  logic          [         STREAM_W-1:0]                count_stream;
+  logic          [         STREAM_W-1:0]                take_stream_q;
 
   // Queue
   fmg_ft_queue u_queue (
@@ -212,7 +266,8 @@ module fmg_fine_timing
       .start        (snapshot_start),
       .start_job    (queue_pop_job),
       .ref_ready    (ft_regs_ref_ready),
-      .ft_hist_req  (ft_hist_req),
+      .pause        (far_read_q),
+      .ft_hist_req  (snapshot_req),
       .hist_ft_grant(hist_ft_grant),
       .hist_ft_valid(hist_ft_valid),
       .hist_ft_rsp  (hist_ft_rsp),
@@ -226,7 +281,8 @@ module fmg_fine_timing
       .write_side   (write_side),
       .busy         (snapshot_busy),
       .done         (snapshot_done),
-      .done_ctx     (snapshot_ctx)
+      .done_ctx     (snapshot_ctx),
+      .done_tail    (snapshot_tail)
   );
 
   // Buffer hand-over
@@ -236,10 +292,12 @@ module fmg_fine_timing
       read_select_q  <= 1'b0;
       buffer_full_q  <= '0;
       buffer_ctx_q   <= '0;
+      buffer_tail_q  <= '0;
     end else begin
       if (snapshot_done) begin
         buffer_full_q[write_select_q] <= 1'b1;
         buffer_ctx_q[write_select_q]  <= snapshot_ctx;
+        buffer_tail_q[write_select_q] <= snapshot_tail;
         write_select_q                <= !write_select_q;
       end
       if (decide_start) begin
@@ -272,11 +330,11 @@ module fmg_fine_timing
       .side_data   (side_data)
   );
 
-  // The metric and the cross-correlation never read at the same time
+  // The metric and the cross-correlations never read at the same time
   assign clean_read[0] = metric_clean_read[0] || xcorr_clean_read;
   assign clean_word[0] = xcorr_busy ? xcorr_clean_word : metric_clean_word[0];
-  assign clean_read[1] = metric_clean_read[1];
-  assign clean_word[1] = metric_clean_word[1];
+  assign clean_read[1] = metric_clean_read[1] || far_clean_read;
+  assign clean_word[1] = far_busy ? far_clean_word : metric_clean_word[1];
 
   fmg_ft_metric u_metric (
       .clk             (clk),
@@ -302,24 +360,61 @@ module fmg_fine_timing
   );
 
   fmg_ft_xcorr u_xcorr (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .start        (xcorr_start),
-      .peak_pos     (metric_peak_pos),
-      .early        (ctx.early),
-      .arrival_shift(ctx.job.cfg.arrival_shift),
-      .sign_re      (sign_re),
-      .sign_im      (sign_im),
-      .clean_read   (xcorr_clean_read),
-      .clean_word   (xcorr_clean_word),
-      .clean_data   (clean_data[0]),
-      .busy         (xcorr_busy),
-      .done         (xcorr_done),
-      .arrival_lag  (xcorr_lag),
-      .at_edge      (xcorr_edge),
-      .mag_before   (xcorr_before),
-      .mag_at       (xcorr_at),
-      .mag_after    (xcorr_after)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (xcorr_start),
+      .peak_pos       (metric_peak_pos),
+      .early          (ctx.early),
+      .arrival_shift  (ctx.job.cfg.arrival_shift),
+      .sign_re        (sign_re),
+      .sign_im        (sign_im),
+      .clean_read     (xcorr_clean_read),
+      .clean_word     (xcorr_clean_word),
+      .clean_data     (clean_data[0]),
+      .busy           (xcorr_busy),
+      .done           (xcorr_done),
+      .arrival_lag    (xcorr_lag),
+      .at_edge        (xcorr_edge),
+      .mag_before     (xcorr_before),
+      .mag_at         (xcorr_at),
+      .mag_after      (xcorr_after),
+      .peak_lag       (xcorr_peak_lag),
+      .peak_edge      (xcorr_peak_edge),
+      .peak_before_mag(xcorr_peak_before),
+      .peak_at_mag    (xcorr_peak_at),
+      .peak_after_mag (xcorr_peak_after),
+      .shift_valid    (xcorr_shift_valid),
+      .shift          (xcorr_shift),
+      .max_valid      (xcorr_max_valid),
+      .half_max       (xcorr_threshold),
+      .max_zero       (xcorr_max_zero)
+  );
+
+  fmg_ft_far u_far (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start           (xcorr_start),
+      .peak_pos        (metric_peak_pos),
+      .early           (ctx.early),
+      .reach           (ctx.reach),
+      .sign_re         (sign_re),
+      .sign_im         (sign_im),
+      .near_shift_valid(xcorr_shift_valid),
+      .near_shift      (xcorr_shift),
+      .near_max_valid  (xcorr_max_valid),
+      .near_threshold  (xcorr_threshold),
+      .near_max_zero   (xcorr_max_zero),
+      .clean_read      (far_clean_read),
+      .clean_word      (far_clean_word),
+      .clean_data      (clean_data[1]),
+      .busy            (far_busy),
+      .done            (far_done),
+      .found           (far_found),
+      .arrival_lag     (far_lag),
+      .at_edge         (far_edge),
+      .mag_before      (far_before),
+      .mag_at          (far_at),
+      .mag_after       (far_after)
   );
 
   // Search sequence of the read buffer
@@ -342,13 +437,37 @@ module fmg_fine_timing
       before_q       <= '0;
       at_q           <= '0;
       after_q        <= '0;
+      near_done_q    <= 1'b0;
+      far_done_q     <= 1'b0;
+      peak_lag_q     <= '0;
+      peak_edge_q    <= 1'b0;
+      peak_before_q  <= '0;
+      peak_at_q      <= '0;
+      peak_after_q   <= '0;
+      far_q          <= 1'b0;
+      far_lost_q     <= 1'b0;
+      far_lag_q      <= '0;
+      far_edge_q     <= 1'b0;
+      far_before_q   <= '0;
+      far_at_q       <= '0;
+      far_after_q    <= '0;
       body_pos_q     <= '0;
+      near_pos_q     <= '0;
       start_pos_q    <= '0;
       end_pos_q      <= '0;
       start_lane_q   <= '0;
       end_lane_q     <= '0;
       side_start_q   <= '0;
+      start_timed_q  <= 1'b0;
+      far_start_q    <= '0;
+      far_read_q     <= 1'b0;
+      far_flight_q   <= '0;
     end else begin
+      far_flight_q <= {far_flight_q[HIST_READ_LATENCY-2:0], far_owns && hist_ft_grant};
+      if (far_owns && hist_ft_grant) begin
+        far_read_q <= 1'b0;
+      end
+
       unique case (search_state_q)
         SEARCH_IDLE: begin
           if (metric_start) begin
@@ -367,6 +486,10 @@ module fmg_fine_timing
             before_q      <= '0;
             at_q          <= '0;
             after_q       <= '0;
+            near_done_q   <= 1'b0;
+            far_done_q    <= 1'b0;
+            far_q         <= 1'b0;
+            far_lost_q    <= 1'b0;
             if (!metric_found) begin
               search_state_q <= SEARCH_HANDOFF;
             end else if (ctx.ref_used) begin
@@ -377,13 +500,32 @@ module fmg_fine_timing
             end
           end
         end
+
+        // Both scans run together and may finish in either order
         SEARCH_XCORR: begin
           if (xcorr_done) begin
-            lag_q          <= xcorr_lag;
-            edge_q         <= xcorr_edge;
-            before_q       <= xcorr_before;
-            at_q           <= xcorr_at;
-            after_q        <= xcorr_after;
+            lag_q         <= xcorr_lag;
+            edge_q        <= xcorr_edge;
+            before_q      <= FAR_MAG_W'(xcorr_before);
+            at_q          <= FAR_MAG_W'(xcorr_at);
+            after_q       <= FAR_MAG_W'(xcorr_after);
+            peak_lag_q    <= xcorr_peak_lag;
+            peak_edge_q   <= xcorr_peak_edge;
+            peak_before_q <= FAR_MAG_W'(xcorr_peak_before);
+            peak_at_q     <= FAR_MAG_W'(xcorr_peak_at);
+            peak_after_q  <= FAR_MAG_W'(xcorr_peak_after);
+            near_done_q   <= 1'b1;
+          end
+          if (far_done) begin
+            far_q        <= far_found;
+            far_lag_q    <= far_lag;
+            far_edge_q   <= far_edge;
+            far_before_q <= far_before;
+            far_at_q     <= far_at;
+            far_after_q  <= far_after;
+            far_done_q   <= 1'b1;
+          end
+          if (near_done_q && far_done_q) begin
             search_state_q <= SEARCH_SIDE;
             side_step_q    <= '0;
           end
@@ -393,22 +535,66 @@ module fmg_fine_timing
         SEARCH_SIDE: begin
           side_step_q <= side_step_q + 1'b1;
           unique case (side_step_q)
+            // With a far path the near arrival may be that path's replica 128
+            // lags later, so the windows and a lost start use the near peak.
             2'd0: begin
-              body_pos_q <= (POS_W + 1)'(peak_pos_q) - (POS_W + 1)'(255) + (POS_W + 1)'(lag_q);
+              if (far_q) begin
+                near_pos_q <= (POS_W + 1)'(peak_pos_q) - (POS_W + 1)'(255) +
+                    (POS_W + 1)'(peak_lag_q);
+              end else begin
+                near_pos_q <= (POS_W + 1)'(peak_pos_q) - (POS_W + 1)'(255) + (POS_W + 1)'(lag_q);
+              end
+              if (far_q && !far_lost_q) begin
+                body_pos_q <= (POS_W + 1)'(peak_pos_q) - (POS_W + 1)'(255) +
+                    (POS_W + 1)'(far_lag_q);
+              end else if (far_q) begin
+                body_pos_q <= (POS_W + 1)'(peak_pos_q) - (POS_W + 1)'(255) +
+                    (POS_W + 1)'(peak_lag_q);
+              end else begin
+                body_pos_q <= (POS_W + 1)'(peak_pos_q) - (POS_W + 1)'(255) + (POS_W + 1)'(lag_q);
+              end
+              start_timed_q <= 1'b0;
             end
             2'd1: begin
               start_pos_q <= POS_W'(body_pos_q) - POS_W'(256) - POS_W'({ctx.cp, 1'b0});
-              end_pos_q   <= POS_W'(body_pos_q) + POS_W'(255);
+              end_pos_q <= POS_W'(body_pos_q) + POS_W'(255);
+              far_start_q <= ctx.base + INDEX_W'(body_pos_q) - INDEX_W'(256) -
+                  INDEX_W'({ctx.cp, 1'b0});
+              if (far_q && !far_lost_q) begin
+                search_state_q <= SEARCH_HISTORY;
+                far_read_q     <= 1'b1;
+                start_timed_q  <= 1'b1;
+              end
             end
             2'd2: begin
               start_lane_q <= start_pos_q[1:0];
               end_lane_q   <= end_pos_q[1:0];
             end
             default: begin
-              side_start_q   <= side_data[start_lane_q];
+              if (!start_timed_q) begin
+                side_start_q <= side_data[start_lane_q];
+              end
               search_state_q <= SEARCH_HANDOFF;
             end
           endcase
+        end
+
+        // The far start lies before the span: one history column holds it
+        SEARCH_HISTORY: begin
+          if (far_response) begin
+            if (far_age >= INDEX_W'(HIST_SPAN)) begin
+              far_lost_q     <= 1'b1;
+              search_state_q <= SEARCH_SIDE;
+              side_step_q    <= '0;
+            end else begin
+              side_start_q.time_lo <= hist_ft_rsp.column[far_age[HIST_COL_W+HIST_DEPTH_W-1:HIST_COL_W]]
+                  .time_lo;
+              side_start_q.arrival <= hist_ft_rsp.column[far_age[HIST_COL_W+HIST_DEPTH_W-1:HIST_COL_W]]
+                  .arrival;
+              search_state_q <= SEARCH_SIDE;
+              side_step_q <= 2'd2;
+            end
+          end
         end
         SEARCH_HANDOFF: begin
           if (decide_start) begin
@@ -420,11 +606,46 @@ module fmg_fine_timing
     end
   end
 
+  // History port: the far read waits for a cycle the snapshot leaves free
+  assign far_owns = far_read_q && !snapshot_req.valid;
+  assign far_response = hist_ft_valid && far_flight_q[HIST_READ_LATENCY-1];
+  assign far_age = hist_ft_rsp.written - 1'b1 - far_start_q;
+
+  always_comb begin
+    ft_hist_req = snapshot_req;
+    if (far_owns) begin
+      ft_hist_req        = '0;
+      ft_hist_req.valid  = 1'b1;
+      ft_hist_req.stream = ctx.job.stream;
+      ft_hist_req.column = far_start_q[HIST_COL_W-1:0];
+    end
+  end
+
+  // Parabola of the placement: far, the near peak when the far start is lost, or near
+  always_comb begin
+    if (far_q && !far_lost_q) begin
+      decide_edge   = far_edge_q;
+      decide_before = far_before_q;
+      decide_at     = far_at_q;
+      decide_after  = far_after_q;
+    end else if (far_q) begin
+      decide_edge   = peak_edge_q;
+      decide_before = peak_before_q;
+      decide_at     = peak_at_q;
+      decide_after  = peak_after_q;
+    end else begin
+      decide_edge   = edge_q;
+      decide_before = before_q;
+      decide_at     = at_q;
+      decide_after  = after_q;
+    end
+  end
+
   // Two side reads: the start sample in step 2, the last sample in step 3
   always_comb begin
     side_read = 1'b0;
     side_word = '0;
-    if (search_state_q == SEARCH_SIDE && side_step_q == 2'd2) begin
+    if (search_state_q == SEARCH_SIDE && side_step_q == 2'd2 && !start_timed_q) begin
       side_read = 1'b1;
       side_word = WORD_W'(start_pos_q >> 2);
     end else if (search_state_q == SEARCH_SIDE && side_step_q == 2'd3) begin
@@ -432,6 +653,10 @@ module fmg_fine_timing
       side_word = WORD_W'(end_pos_q >> 2);
     end
   end
+
+  // The last sample can lie just past the buffer, in the snapshot's tail
+  assign side_end = (end_pos_q >= POS_W'(BUF_POSITIONS)) ?
+      buffer_tail_q[read_select_q][end_lane_q] : side_data[end_lane_q];
 
   fmg_ft_decide u_decide (
       .clk                  (clk),
@@ -445,12 +670,15 @@ module fmg_fine_timing
       .peak_numerator       (numerator_q),
       .peak_denominator     (denominator_q),
       .body_pos             (body_pos_q),
-      .at_edge              (edge_q),
-      .mag_before           (before_q),
-      .mag_at               (at_q),
-      .mag_after            (after_q),
+      .window_pos           (near_pos_q),
+      .far_path             (far_q),
+      .far_lost             (far_lost_q),
+      .at_edge              (decide_edge),
+      .mag_before           (decide_before),
+      .mag_at               (decide_at),
+      .mag_after            (decide_after),
       .side_start           (side_start_q),
-      .side_end             (side_data[end_lane_q]),
+      .side_end             (side_end),
       .ft_all_decision_valid(ft_all_decision_valid),
       .ft_all_decision      (ft_all_decision),
       .ft_out_header_valid  (ft_out_header_valid),

@@ -9,19 +9,22 @@ module fmg_ft_decide
     input logic [  CYCLE_W-1:0]              sched_all_cycle,
     input logic [NUM_SLOTS-1:0][EPOCH_W-1:0] sched_all_epoch,
 
-    input logic                     start,
-    input ft_ctx_t                  ctx,
-    input logic                     found,
-    input logic                     low_metric,
-    input logic        [MANT_W-1:0] peak_numerator,
-    input logic        [MANT_W-1:0] peak_denominator,
-    input logic signed [   POS_W:0] body_pos,
-    input logic                     at_edge,
-    input logic        [ MAG_W-1:0] mag_before,
-    input logic        [ MAG_W-1:0] mag_at,
-    input logic        [ MAG_W-1:0] mag_after,
-    input side_t                    side_start,
-    input side_t                    side_end,
+    input logic                        start,
+    input ft_ctx_t                     ctx,
+    input logic                        found,
+    input logic                        low_metric,
+    input logic        [   MANT_W-1:0] peak_numerator,
+    input logic        [   MANT_W-1:0] peak_denominator,
+    input logic signed [      POS_W:0] body_pos,
+    input logic signed [      POS_W:0] window_pos,
+    input logic                        far_path,
+    input logic                        far_lost,
+    input logic                        at_edge,
+    input logic        [FAR_MAG_W-1:0] mag_before,
+    input logic        [FAR_MAG_W-1:0] mag_at,
+    input logic        [FAR_MAG_W-1:0] mag_after,
+    input side_t                       side_start,
+    input side_t                       side_end,
 
     output logic          ft_all_decision_valid,
     output decision_t     ft_all_decision,
@@ -36,7 +39,7 @@ module fmg_ft_decide
     output logic [STREAM_W-1:0] count_stream
 );
 
-  localparam int unsigned DIVIDE_W = MAG_W + 5;
+  localparam int unsigned DIVIDE_W = FAR_MAG_W + 5;
   localparam int unsigned METRIC_BITS = 5;
   localparam int unsigned FRAC_BITS = 8;
   localparam int unsigned STEP_W = 4;
@@ -61,15 +64,19 @@ module fmg_ft_decide
   logic          [       MANT_W-1:0] numerator_q;
   logic          [       MANT_W-1:0] denominator_q;
   logic signed   [          POS_W:0] body_pos_q;
+  logic signed   [          POS_W:0] window_pos_q;
+  logic                              far_path_q;
+  logic                              far_lost_q;
   logic                              at_edge_q;
-  logic          [        MAG_W-1:0] mag_before_q;
-  logic          [        MAG_W-1:0] mag_at_q;
-  logic          [        MAG_W-1:0] mag_after_q;
+  logic          [    FAR_MAG_W-1:0] mag_before_q;
+  logic          [    FAR_MAG_W-1:0] mag_at_q;
+  logic          [    FAR_MAG_W-1:0] mag_after_q;
   side_t                             side_start_q;
   side_t                             side_end_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic          [      INDEX_W-1:0] body_index_q;
+  logic          [      INDEX_W-1:0] window_body_q;
   logic          [      INDEX_W-1:0] start_index_q;
   logic          [      INDEX_W-1:0] window_index_q;
   logic          [    TIME_LO_W-1:0] time_back_q;
@@ -78,9 +85,9 @@ module fmg_ft_decide
   logic          [       TIME_W-1:0] start_time_q;
 
   // Parabolic vertex: delta = (before - after) / (2 (before - 2 at + after))
-  logic signed   [        MAG_W+1:0] outer_sum_q;
-  logic signed   [        MAG_W+1:0] difference_q;
-  logic signed   [        MAG_W+2:0] curvature_q;
+  logic signed   [    FAR_MAG_W+1:0] outer_sum_q;
+  logic signed   [    FAR_MAG_W+1:0] difference_q;
+  logic signed   [    FAR_MAG_W+2:0] curvature_q;
   logic          [     DIVIDE_W-1:0] divisor_q;
   logic          [     DIVIDE_W-1:0] remainder_q;
   logic          [    FRAC_BITS-1:0] quotient_q;
@@ -114,6 +121,9 @@ module fmg_ft_decide
       numerator_q        <= '0;
       denominator_q      <= '0;
       body_pos_q         <= '0;
+      window_pos_q       <= '0;
+      far_path_q         <= 1'b0;
+      far_lost_q         <= 1'b0;
       at_edge_q          <= 1'b0;
       mag_before_q       <= '0;
       mag_at_q           <= '0;
@@ -121,6 +131,7 @@ module fmg_ft_decide
       side_start_q       <= '0;
       side_end_q         <= '0;
       body_index_q       <= '0;
+      window_body_q      <= '0;
       start_index_q      <= '0;
       window_index_q     <= '0;
       time_back_q        <= '0;
@@ -150,6 +161,9 @@ module fmg_ft_decide
             numerator_q   <= peak_numerator;
             denominator_q <= peak_denominator;
             body_pos_q    <= body_pos;
+            window_pos_q  <= window_pos;
+            far_path_q    <= far_path;
+            far_lost_q    <= far_lost;
             at_edge_q     <= at_edge;
             mag_before_q  <= mag_before;
             mag_at_q      <= mag_at;
@@ -161,21 +175,22 @@ module fmg_ft_decide
 
         // Indices and the vertex terms
         DECIDE_INDEX: begin
-          state_q      <= DECIDE_TIME;
-          body_index_q <= ctx_q.base + INDEX_W'(body_pos_q);
-          time_back_q  <= ctx_q.latest_time[TIME_LO_W-1:0] - side_start_q.time_lo;
-          release_q    <= side_end_q.arrival + CYCLE_W'(DECISION_LATENCY);
-          outer_sum_q  <= (MAG_W + 2)'(mag_before_q) + (MAG_W + 2)'(mag_after_q);
-          difference_q <= (MAG_W + 2)'(mag_before_q) - (MAG_W + 2)'(mag_after_q);
+          state_q       <= DECIDE_TIME;
+          body_index_q  <= ctx_q.base + INDEX_W'(body_pos_q);
+          window_body_q <= ctx_q.base + INDEX_W'(window_pos_q);
+          time_back_q   <= ctx_q.latest_time[TIME_LO_W-1:0] - side_start_q.time_lo;
+          release_q     <= side_end_q.arrival + CYCLE_W'(DECISION_LATENCY);
+          outer_sum_q   <= (FAR_MAG_W + 2)'(mag_before_q) + (FAR_MAG_W + 2)'(mag_after_q);
+          difference_q  <= (FAR_MAG_W + 2)'(mag_before_q) - (FAR_MAG_W + 2)'(mag_after_q);
         end
 
         DECIDE_TIME: begin
           state_q            <= DECIDE_DIVIDE;
           step_q             <= '0;
           start_index_q      <= body_index_q - INDEX_W'(256) - INDEX_W'({ctx_q.cp, 1'b0});
-          window_index_q     <= body_index_q - INDEX_W'(ctx_q.job.cfg.backoff);
+          window_index_q     <= window_body_q - INDEX_W'(ctx_q.job.cfg.backoff);
           time_low_q         <= {1'b0, ctx_q.latest_time[31:0]} - 33'(time_back_q);
-          curvature_q        <= (MAG_W + 3)'(outer_sum_q) - ((MAG_W + 3)'(mag_at_q) <<< 1);
+          curvature_q        <= (FAR_MAG_W + 3)'(outer_sum_q) - ((FAR_MAG_W + 3)'(mag_at_q) <<< 1);
           metric_full_q      <= numerator_q >= denominator_q;
           metric_remainder_q <= (MANT_W + 2)'(numerator_q);
         end
@@ -259,6 +274,7 @@ module fmg_ft_decide
       ft_all_decision.window_index = window_index_q;
       ft_all_decision.start_time = start_time_q;
       ft_all_decision.frac = frac;
+      ft_all_decision.quality.far_path = far_path_q;
       ft_all_decision.quality.late = late;
       ft_all_decision.quality.low_metric = low_metric_q;
       ft_all_decision.quality.metric = metric_full_q ? 5'd31 : metric_q;
@@ -276,6 +292,7 @@ module fmg_ft_decide
     ft_out_header.header.quality = ft_all_decision.quality;
     ft_out_header.header.frame_count = frame_count_q[stream];
     ft_out_header.header.epoch = ctx_q.job.epoch;
+    ft_out_header.header.far_lost = far_lost_q;
   end
 
   assign ft_all_decision_valid = state_q == DECIDE_SEND && !stale;

@@ -19,6 +19,16 @@ package fmg_ft_pkg;
   localparam int unsigned NUM_LAGS = EARLY_MAX + LATE_LAGS + 4;
   localparam int unsigned LAG_W = 7;
   localparam int unsigned TAPS = 128;
+  localparam int unsigned XSHIFT_W = 5;
+
+  // Far scan: 224 lags, four spare for the word alignment, eight a group.
+  // Each lag has two 64-tap halves, the second 64 samples later.
+  localparam int unsigned FAR_MAX = 224;
+  localparam int unsigned FAR_HALF = 64;
+  localparam int unsigned FAR_LAGS = 232;
+  localparam int unsigned FAR_WINDOW = 304;
+  localparam int unsigned FAR_LAG_W = 9;
+  localparam int unsigned FAR_MAG_W = 37;
 
   // Metric sums and mantissas
   localparam int unsigned PSEUDO_W = 18;
@@ -36,6 +46,19 @@ package fmg_ft_pkg;
     logic signed [PSEUDO_W-1:0] re;
   } cplx_pseudo_t;
 
+  // Sum and difference of a sample's components, so a sign tap is a selection
+  typedef struct packed {
+    logic signed [SAMPLE_W_MAX:0] sum;
+    logic signed [SAMPLE_W_MAX:0] diff;
+  } half_t;
+
+  function automatic half_t split(cplx16_t sample);
+    half_t value;
+    value.sum  = (SAMPLE_W_MAX + 1)'(sample.re) + (SAMPLE_W_MAX + 1)'(sample.im);
+    value.diff = (SAMPLE_W_MAX + 1)'(sample.re) - (SAMPLE_W_MAX + 1)'(sample.im);
+    return value;
+  endfunction
+
   typedef struct packed {
     logic [TIME_LO_W-1:0] time_lo;
     logic [CYCLE_W-1:0]   arrival;
@@ -47,6 +70,7 @@ package fmg_ft_pkg;
     logic [INDEX_W-1:0] base;
     logic [6:0]         cp;
     logic [5:0]         early;
+    logic [7:0]         reach;
     logic [POS_W-1:0]   first_pos;
     logic [POS_W-1:0]   slide_pos;
     logic [POS_W-1:0]   last_pos;

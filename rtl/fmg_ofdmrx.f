@@ -27,6 +27,7 @@ rtl/fmg_ft_queue.sv
 rtl/fmg_ft_ref.sv
 rtl/fmg_ft_snapshot.sv
 rtl/fmg_ft_xcorr.sv
+rtl/fmg_ft_far.sv
 rtl/fmg_history.sv
 rtl/fmg_ingress.sv
 rtl/fmg_nco_lane.sv
