@@ -10,7 +10,8 @@ import numpy as np
 FFT_N = 256
 SCALE = 1 << 13
 CP_LENGTH = {0: 64, 1: 32, 2: 16, 3: 8}
-DECISION_LATENCY = 17000
+DECISION_LATENCY = 26400
+FAR_MAX = 224
 CYCLE_MOD = 1 << 20
 TIME_MOD = 1 << 64
 INDEX_MOD = 1 << 32
@@ -46,8 +47,11 @@ class Job:
     arrival_shift: int
     backoff: int
     symbols: int
+    far_reach: int = 224
     push_cycle: int = 0
     stale: int = 0
+    # 0: sample F must still be in the history, 1: must be gone, 2: either
+    lost_rule: int = 0
 
 
 @dataclass
@@ -63,12 +67,16 @@ class Stream:
 
 
 def preamble(rng):
-    """Section A and B bodies from a random QPSK table, unit RMS."""
+    """Section A and B bodies from a random QPSK table, unit RMS.
+
+    Section A takes the conjugated table, as the standard does, so the far
+    scan sees no correlation with section B's reference ahead of a path.
+    """
     k = np.arange(FFT_N)
     signed = np.where(k < FFT_N // 2, k, k - FFT_N)
     used = (np.abs(signed) <= 100) & (signed != 0)
     table = np.where(used, rng.choice([-1, 1], FFT_N) + 1j * rng.choice([-1, 1], FFT_N), 0)
-    section_a = np.fft.ifft(np.where(signed % 4 == 0, table, 0))
+    section_a = np.fft.ifft(np.where(signed % 4 == 0, np.conj(table), 0))
     section_b = np.fft.ifft(np.where(signed % 2 == 0, table, 0))
     section_a /= np.sqrt(np.mean(np.abs(section_a) ** 2))
     section_b /= np.sqrt(np.mean(np.abs(section_b) ** 2))
@@ -145,7 +153,8 @@ def expected_decision(job, stream, ref, ref_ready=True):
     found = peak_metric >= threshold and peak_metric > 0
     found_margin = abs(peak_metric - threshold) / max(threshold, 1e-12)
 
-    result = dict(found=int(found), check=1, frac=0, start_index=0, window_index=0,
+    result = dict(found=int(found), check=1, frac=0, start_index=0, window_index=0, far=0,
+                  near_start_index=0, near_start_time=0, near_frac=0, near_release=0,
                   start_time=0, release=0, metric=0, metric_exact=0, low_metric=0,
                   peak_margin=peak_margin, found_margin=found_margin,
                   peak_pos=peak - (first - 4))
@@ -184,16 +193,82 @@ def expected_decision(job, stream, ref, ref_ready=True):
                 delta = min(max(delta, -0.5), 0.5 - 1e-12)
                 frac = int(np.floor(delta * 128 + 0.5))
                 frac = min(max(frac, -64), 63)
-    body = peak - 255 + arrival
-    start_rel = body - 256 - 2 * cp
-    end_rel = body + 255
+    # Far lags: both 64-tap halves must reach half the maximum, 4 |cf|^2 each
+    reach = min(job.far_reach, FAR_MAX)
+    far = 0
+    far_arrival = 0
+    far_frac = 0
+    if ref_ready and reach > early and largest > 0:
+        far_lags = np.arange(-reach, -early)
+        halves = np.zeros((2, len(far_lags)))
+        for half in range(2):
+            half_taps = taps[64 * half:64 * half + 64]
+            for n, lag in enumerate(far_lags):
+                start = peak - 255 + lag + 64 * half
+                halves[half, n] = 4 * np.abs(np.sum(y[start:start + 64] * half_taps)) ** 2
+        far_level = largest / 2
+        weaker = halves.min(axis=0)
+        if np.any(np.abs(weaker - far_level) / far_level < ARRIVAL_MARGIN):
+            result["check"] = 0
+        hits = np.flatnonzero(weaker >= far_level)
+        if len(hits):
+            far = 1
+            hit = int(hits[0])
+            far_arrival = int(far_lags[hit])
+            far_sum = halves.sum(axis=0)
+            if 0 < hit < len(far_lags) - 1:
+                before, at, after = far_sum[hit - 1], far_sum[hit], far_sum[hit + 1]
+                curvature = before - 2 * at + after
+                if curvature < 0:
+                    delta = (before - after) / (2 * curvature)
+                    delta = min(max(delta, -0.5), 0.5 - 1e-12)
+                    far_frac = int(np.floor(delta * 128 + 0.5))
+                    far_frac = min(max(far_frac, -64), 63)
+
+    def placement(lag):
+        body_rel = peak - 255 + lag
+        start_rel = body_rel - 256 - 2 * cp
+        end_rel = body_rel + 255
+        return (start_rel,
+                (stream.index0 + start_rel) % INDEX_MOD,
+                (stream.time0 + start_rel * stream.time_step) % TIME_MOD,
+                (stream.arrival0 + end_rel * stream.arrival_step + DECISION_LATENCY) % CYCLE_MOD)
+
+    # With a far path the windows, and a lost start, go to the near peak
+    near_lag = arrival
+    near_frac = frac
+    if far:
+        best = int(np.argmax(power))
+        near_lag = int(lags[best])
+        ordered = np.sort(power)
+        if ordered[-1] > 0 and (ordered[-1] - ordered[-2]) / ordered[-1] < ARRIVAL_MARGIN:
+            result["check"] = 0
+        near_frac = 0
+        if 0 < best < len(lags) - 1:
+            before, at, after = power[best - 1], power[best], power[best + 1]
+            curvature = before - 2 * at + after
+            if curvature < 0:
+                delta = (before - after) / (2 * curvature)
+                delta = min(max(delta, -0.5), 0.5 - 1e-12)
+                near_frac = min(max(int(np.floor(delta * 128 + 0.5)), -64), 63)
+    near_start_rel, near_start, near_time, near_release = placement(near_lag)
+    start_rel, start_index, start_time, release = placement(far_arrival if far else arrival)
+    body = peak - 255 + near_lag
     result.update(
-        frac=frac,
+        far=far,
+        far_arrival=far_arrival,
+        start_rel=start_rel,
+        near_start_rel=near_start_rel,
+        near_start_index=near_start,
+        near_start_time=near_time,
+                near_frac=near_frac,
+        near_release=near_release,
+        frac=far_frac if far else frac,
         arrival=arrival,
-        start_index=(stream.index0 + start_rel) % INDEX_MOD,
+        start_index=start_index,
         window_index=(stream.index0 + body - job.backoff) % INDEX_MOD,
-        start_time=(stream.time0 + start_rel * stream.time_step) % TIME_MOD,
-        release=(stream.arrival0 + end_rel * stream.arrival_step + DECISION_LATENCY) % CYCLE_MOD,
+        start_time=start_time,
+        release=release,
         metric=min(31, int(np.floor(32 * peak_metric))),
         metric_exact=int(32 * peak_metric >= 32.02 or
                          0.02 <= 32 * peak_metric - np.floor(32 * peak_metric) <= 0.98),
@@ -258,6 +333,8 @@ def make_stream(rng, section_a, section_b, cp, level, paths, snr_db, cfo, pre, i
 
 def build_cases(seed, worst=False, ref_ready=True):
     rng = np.random.default_rng(seed)
+    # A separate generator, so the older cases keep their samples
+    reach_rng = np.random.default_rng(seed + 1)
     section_a, section_b = preamble(rng)
     ref = quantize(section_b * 0.5)
     jobs = []
@@ -339,7 +416,10 @@ def build_cases(seed, worst=False, ref_ready=True):
                   cfo=int(round(cfo * (1 << 13))), rms_exponent=rms_exponent(samples, true_end, cp),
                   cp_sel=cp_sel, thr128=int(0.4 * 65536), alpha_shift=alpha, pseudo_enable=pseudo,
                   lam=lam, search_half=search, xcorr_early=early, arrival_shift=shift,
-                  backoff=int(rng.integers(0, 8)), symbols=4)
+                  backoff=int(rng.integers(0, 8)), symbols=4,
+                  far_reach=int(reach_rng.choice([224, 224, 255, 200, 160, 40, 0])))
+        if worst:
+            job.far_reach = 224
         job.stale = 1 if number in (9, 21) and not worst else 0
         # M is exactly 1 on the periodic input, so a THR128 of one half puts
         # it exactly on the low-metric boundary (2 THR128 = 1 is not low)
@@ -349,7 +429,84 @@ def build_cases(seed, worst=False, ref_ready=True):
             probe_pseudo_path(job, stream, ref)
         jobs.append(job)
         streams.append(stream)
-        expected.append(expected_decision(job, stream, ref, ref_ready))
+        result = expected_decision(job, stream, ref, ref_ready)
+        if result["far"]:
+            stream.cap_count = min(stream.cap_count, result["start_rel"] + HISTORY)
+        expected.append(result)
+    return jobs, streams, expected, ref
+
+
+# Far cases: cp_sel, lead of the first path, cycles a sample, E, R, S, kind, lost rule
+FAR_CASES = (
+        # First path 0 to 220 samples ahead of an echo 1.4 dB stronger, 11 Msps
+    [(1, lead, 38, 32, 224, 16, "far", 0) for lead in (0, 20, 40, 60, 80, 100, 120, 150, 180, 200, 220)]
+    # and at 8 Msps, up to 160
+    + [(1, lead, 53, 32, 224, 16, "far", 0) for lead in (10, 45, 90, 136, 160)]
+    + [(0, lead, 53, 48, 224, 32, "far", 0) for lead in (70, 140, 160)]
+    # A strong single path: its replicas 128 and 64 + CP lags ahead must not fire
+    + [(0, 0, 38, 16, 224, 16, "single", 0), (1, 0, 53, 16, 224, 32, "single", 0)]
+    # Metric peak at the late edge and a late arrival, e beyond the buffer
+    + [(0, 0, 38, 48, 224, 32, "edge", 0), (0, 0, 53, 48, 224, 32, "edge", 0)]
+    # Noise, a first path too weak, the scan turned off, a path beyond the reach
+    + [(1, 0, 38, 32, 224, 16, "noise", 0), (1, 100, 38, 32, 224, 16, "weak", 0),
+       (1, 100, 38, 32, 32, 16, "far", 0), (1, 150, 38, 32, 100, 16, "far", 0)]
+    # More prefixes and the first lag past the early reach
+    + [(2, 110, 38, 24, 224, 8, "far", 0), (3, 50, 38, 8, 224, 24, "far", 0),
+       (0, 200, 53, 32, 224, 24, "far", 0), (1, 33, 38, 32, 224, 0, "far", 0)]
+    # Last in the queue with its far start overwritten before it is read
+    + [(0, 220, 38, 16, 224, 32, "far", 1)]
+)
+
+
+def build_far_cases(seed):
+    rng = np.random.default_rng(seed)
+    section_a, section_b = preamble(rng)
+    ref = quantize(section_b * 0.5)
+    jobs, streams, expected = [], [], []
+    for number, (cp_sel, lead, step, early, reach, search, kind, lost_rule) in enumerate(FAR_CASES):
+        cp = CP_LENGTH[cp_sel]
+        level = float(rng.uniform(0.15, 0.35))
+        cfo = float(rng.uniform(-0.3, 0.3))
+        phase = np.exp(2j * np.pi * rng.uniform(size=2))
+        if kind == "far":
+            paths = [(0, 0.85 * phase[0]), (lead, phase[1])]
+        elif kind == "weak":
+            paths = [(0, 0.6 * phase[0]), (lead, phase[1])]
+        elif kind == "noise":
+            paths = [(0, 0.0)]
+        else:
+            paths = [(0, phase[0])]
+        if lead == 0 and kind == "far":
+            paths = [(0, phase[0])]
+        pre = int(rng.integers(300, 400))
+        index0 = int(rng.integers(0, INDEX_MOD))
+        samples = make_stream(rng, section_a, section_b, cp, level, paths, 25.0, cfo, pre, index0)
+        time_step = int(rng.integers(1, 8))
+        stream = Stream(index0=index0, time0=int(rng.integers(0, 1 << 62)) * 4, time_step=time_step,
+                        arrival0=int(rng.integers(0, CYCLE_MOD)), arrival_step=step, samples=samples)
+        # The correlator's prediction follows the stronger, later path
+        end = pre + 2 * cp + 511 + max(delay for delay, _ in paths)
+        if kind == "edge":
+            end -= search + 14
+        else:
+            end += int(rng.integers(-3, 4))
+        stream.start_count = end + search + 17
+        oldest = end - search - early - 515 - 2 * cp
+        stream.cap_count = min(len(samples), oldest + HISTORY)
+        job = Job(stream=number, epoch=number % 16, predicted_end=(index0 + end) % INDEX_MOD,
+                  valid_from=index0, cfo=int(round(cfo * (1 << 13))),
+                  rms_exponent=rms_exponent(samples, end, cp), cp_sel=cp_sel,
+                  thr128=int(0.4 * 65536), alpha_shift=1, pseudo_enable=1, lam=33,
+                  search_half=search, xcorr_early=early, arrival_shift=2,
+                  backoff=int(rng.integers(0, 8)), symbols=4, far_reach=reach, lost_rule=lost_rule)
+        result = expected_decision(job, stream, ref)
+        if result["far"] and lost_rule == 0:
+            stream.cap_count = min(stream.cap_count, result["start_rel"] + HISTORY)
+        elif lost_rule == 1:
+            stream.cap_count = len(samples)
+        jobs.append(job)
+        streams.append(stream)
+        expected.append(result)
     return jobs, streams, expected, ref
 
 
@@ -368,7 +525,7 @@ def write_cases(out, jobs, streams, expected, ref):
                 f"{job.arrival_shift} {job.backoff} {job.symbols} {job.stale} "
                 f"{stream.index0} {stream.time0:x} {stream.time_step} {stream.arrival0} "
                 f"{stream.arrival_step} {len(stream.samples)} {stream.start_count} "
-                f"{stream.cap_count}\n")
+                f"{stream.cap_count} {job.far_reach}\n")
     with open(os.path.join(out, "samples.txt"), "w") as handle:
         for stream in streams:
             for value in stream.samples:
@@ -379,7 +536,9 @@ def write_cases(out, jobs, streams, expected, ref):
                 f"{job.stale} {result['found']} {result['check']} {result['start_index']} "
                 f"{result['window_index']} {result['start_time']:x} {result['frac']} "
                 f"{result['release']} {result['metric']} {result['low_metric']} "
-                f"{result['metric_exact']}\n")
+                f"{result['metric_exact']} {result['far']} {job.lost_rule} "
+                f"{result['near_start_index']} {result['near_start_time']:x} "
+                f"{result['near_frac']} {result['near_release']}\n")
 
 
 def main():
@@ -390,12 +549,18 @@ def main():
                         help="widest search, reach and prefix on every job")
     parser.add_argument("--no-reference", action="store_true",
                         help="jobs served before any reference is built")
+    parser.add_argument("--far", action="store_true",
+                        help="first paths ahead of a stronger echo, replicas and edges")
     args = parser.parse_args()
-    jobs, streams, expected, ref = build_cases(args.seed, args.worst, not args.no_reference)
+    if args.far:
+        jobs, streams, expected, ref = build_far_cases(args.seed)
+    else:
+        jobs, streams, expected, ref = build_cases(args.seed, args.worst, not args.no_reference)
     write_cases(args.out, jobs, streams, expected, ref)
     for number, (job, result) in enumerate(zip(jobs, expected)):
         print(f"job {number:2d} stream {job.stream:2d} cp {CP_LENGTH[job.cp_sel]:2d} "
               f"found {result['found']} check {result['check']} arrival {result.get('arrival', 0):3d} "
+              f"far {result['far']} {result.get('far_arrival', 0):4d} "
               f"frac {result['frac']:4d} metric {result['metric']:2d} "
               f"peak margin {result['peak_margin']:.4f} peak pos {result['peak_pos']}")
 

@@ -10,7 +10,7 @@ verilator --binary --timing --assert -Wno-fatal -Wno-UNUSEDPARAM -j 2 \
   --top-module tb_fmg_fine_timing -Mdir "$BUILD/obj_tb" \
   rtl/fmg_pkg.sv rtl/fmg_ft_pkg.sv rtl/fmg_ram_1r1w.sv rtl/fmg_sine_rom.sv rtl/fmg_nco_lane.sv \
   rtl/fmg_ft_queue.sv rtl/fmg_ft_ref.sv rtl/fmg_ft_snapshot.sv rtl/fmg_ft_buffer.sv \
-  rtl/fmg_ft_metric.sv rtl/fmg_ft_xcorr.sv rtl/fmg_ft_decide.sv rtl/fmg_fine_timing.sv \
+  rtl/fmg_ft_metric.sv rtl/fmg_ft_xcorr.sv rtl/fmg_ft_far.sv rtl/fmg_ft_decide.sv rtl/fmg_fine_timing.sv \
   rtl/fmg_fine_timing_checker.sv rtl/fmg_ft_snapshot_checker.sv rtl/fmg_nco_lane_checker.sv \
   dv/unit/ft/tb_fmg_fine_timing.sv > "$BUILD/build.log" 2>&1 || { cat "$BUILD/build.log"; exit 1; }
 
@@ -50,4 +50,6 @@ done
 run_case ft_worst_case_throughput "--worst" ""
 run_case ft_reset_mid_traffic "--seed 20261220" "+reset_after=3000"
 run_case ft_no_reference "--seed 5 --no-reference" "+no_reference"
+run_case ft_far_paths "--far --seed 20261220" ""
+run_case ft_far_paths_3 "--far --seed 3" ""
 exit $status

@@ -45,6 +45,14 @@ module tb_fmg_fine_timing;
   int exp_metric[MAX_JOBS];
   int exp_low_metric[MAX_JOBS];
   int exp_metric_exact[MAX_JOBS];
+  int exp_far[MAX_JOBS];
+  int exp_lost_rule[MAX_JOBS];
+  logic [INDEX_W-1:0] exp_near_start_index[MAX_JOBS];
+  logic [TIME_W-1:0] exp_near_start_time[MAX_JOBS];
+  int exp_near_frac[MAX_JOBS];
+  int exp_near_release[MAX_JOBS];
+  int far_count;
+  int lost_count;
 
   // DUT ports
   logic [NUM_SLOTS-1:0][EPOCH_W-1:0] epoch_q;
@@ -133,7 +141,7 @@ module tb_fmg_fine_timing;
   task automatic load_cases();
     int handle;
     int code;
-    int values[25];
+    int values[26];
     logic [TIME_W-1:0] time0;
     int re;
     int im;
@@ -156,7 +164,7 @@ module tb_fmg_fine_timing;
         code = $fscanf(handle, "%d", values[field]);
       end
       code = $fscanf(handle, "%h", time0);
-      for (int field = 19; field < 25; field++) begin
+      for (int field = 19; field < 26; field++) begin
         code = $fscanf(handle, "%d", values[field]);
       end
       job_list[job] = '0;
@@ -177,6 +185,7 @@ module tb_fmg_fine_timing;
       job_list[job].cfg.arrival_shift = FRAC_SHIFT_W'(values[13]);
       job_list[job].cfg.backoff = BACKOFF_W'(values[14]);
       job_list[job].cfg.symbols = SYMBOLS_W'(values[15]);
+      job_list[job].cfg.far_reach = FAR_REACH_W'(values[25]);
       job_stale[job] = values[16];
       job_of_stream[values[0]] = job;
       stream_index0[values[0]] = INDEX_W'(values[17]);
@@ -210,7 +219,7 @@ module tb_fmg_fine_timing;
       int stale;
       code = $fscanf(
           handle,
-          "%d %d %d %d %d %h %d %d %d %d %d\n",
+          "%d %d %d %d %d %h %d %d %d %d %d %d %d %d %h %d %d\n",
           stale,
           exp_found[job],
           exp_check[job],
@@ -221,7 +230,13 @@ module tb_fmg_fine_timing;
           exp_release[job],
           exp_metric[job],
           exp_low_metric[job],
-          exp_metric_exact[job]
+          exp_metric_exact[job],
+          exp_far[job],
+          exp_lost_rule[job],
+          exp_near_start_index[job],
+          exp_near_start_time[job],
+          exp_near_frac[job],
+          exp_near_release[job]
       );
     end
     $fclose(handle);
@@ -381,10 +396,18 @@ module tb_fmg_fine_timing;
           release_cycle = CYCLE_W'(stream_arrival0[stream] +
                                    int'(last_index - stream_index0[stream]) *
                                    stream_arrival_step[stream] + DECISION_LATENCY);
-          check(
-              decision.window_index == decision.start_index + INDEX_W'(256 + 2 * cp) -
-                INDEX_W'(job_list[job].cfg.backoff),
-              $sformatf("job %0d window index", job));
+          // A far placement keeps the windows on the near placement
+          if (!decision.quality.far_path || ft_out_header.header.far_lost) begin
+            check(
+                decision.window_index == decision.start_index + INDEX_W'(256 + 2 * cp) -
+                  INDEX_W'(job_list[job].cfg.backoff),
+                $sformatf("job %0d window index", job));
+          end
+          check(!ft_out_header.header.far_lost || decision.quality.far_path, $sformatf(
+                "job %0d lost without far", job));
+          check(ft_out_header.header.reserved == '0, $sformatf("job %0d reserved bits", job));
+          if (decision.quality.far_path) far_count++;
+          if (ft_out_header.header.far_lost) lost_count++;
           check(decision.start_time == start_time, $sformatf(
                 "job %0d start_time %h is not the time of sample %0d",
                 job,
@@ -414,23 +437,46 @@ module tb_fmg_fine_timing;
           if (exp_check[job] != 0 && exp_found[job] != 0) begin
             int frac_error;
             int metric_error;
-            check(decision.start_index == exp_start_index[job], $sformatf(
+            logic [INDEX_W-1:0] want_start;
+            logic [TIME_W-1:0] want_time;
+            int want_frac;
+            int want_release;
+            check(int'(decision.quality.far_path) == exp_far[job], $sformatf(
+                  "job %0d far %0d expected %0d", job, decision.quality.far_path, exp_far[job]));
+            want_start = exp_start_index[job];
+            want_time = exp_start_time[job];
+            want_frac = exp_frac[job];
+            want_release = exp_release[job];
+
+            // A lost far start must really have left the history, and falls back to near
+            if (ft_out_header.header.far_lost) begin
+              check(exp_lost_rule[job] != 0, $sformatf("job %0d lost, expected kept", job));
+              check(written_rel(stream
+                    ) - 1 - int'(exp_start_index[job] - stream_index0[stream]) >= int'(HIST_SPAN),
+                    $sformatf("job %0d lost while still in the history", job));
+              want_start = exp_near_start_index[job];
+              want_time = exp_near_start_time[job];
+              want_frac = exp_near_frac[job];
+              want_release = exp_near_release[job];
+            end else begin
+              check(exp_lost_rule[job] != 1, $sformatf("job %0d kept, expected lost", job));
+            end
+            check(decision.start_index == want_start, $sformatf(
                   "job %0d start_index %0d expected %0d (off %0d)",
                   job,
                   decision.start_index,
-                  exp_start_index[job],
-                  int'(decision.start_index - exp_start_index[job])
+                  want_start,
+                  int'(decision.start_index - want_start)
                   ));
             check(decision.window_index == exp_window_index[job], $sformatf(
                   "job %0d window_index", job));
-            check(decision.start_time == exp_start_time[job], $sformatf("job %0d start_time", job));
-            check(int'(ft_out_header.release_cycle) == exp_release[job], $sformatf(
+            check(decision.start_time == want_time, $sformatf("job %0d start_time", job));
+            check(int'(ft_out_header.release_cycle) == want_release, $sformatf(
                   "job %0d release_cycle", job));
-            frac_error = int'($signed(decision.frac)) - exp_frac[job];
+            frac_error = int'($signed(decision.frac)) - want_frac;
             check(frac_error <= int'(FRAC_TOLERANCE) && frac_error >= -int'(FRAC_TOLERANCE),
                   $sformatf(
-                  "job %0d frac %0d expected %0d", job, int'($signed(decision.frac)), exp_frac[job]
-                  ));
+                  "job %0d frac %0d expected %0d", job, int'($signed(decision.frac)), want_frac));
             metric_error = int'(decision.quality.metric) - exp_metric[job];
             if (exp_metric_exact[job] != 0) metric_error = 2 * metric_error;
             check(metric_error <= 1 && metric_error >= -1, $sformatf(
@@ -438,7 +484,6 @@ module tb_fmg_fine_timing;
                   ));
             check(int'(decision.quality.low_metric) == exp_low_metric[job], $sformatf(
                   "job %0d low_metric", job));
-            check(!decision.quality.far_path, $sformatf("job %0d far_path", job));
           end
         end else begin
           false_count++;
@@ -489,6 +534,8 @@ module tb_fmg_fine_timing;
     count_false = 0;
     count_stale = 0;
     count_late = 0;
+    far_count = 0;
+    lost_count = 0;
   endtask
 
   task automatic push_jobs();
@@ -639,6 +686,10 @@ module tb_fmg_fine_timing;
           job_count, decisions, found_count, late_count, decision_cycle[0] - push_cycle,
           span / (decisions - 1));
       $display("longest wait for a history grant %0d cycles", request_wait_max);
+      $display("far placements %0d, far starts lost %0d", far_count, lost_count);
+      for (int job = 0; job < job_count; job++) begin
+        if (exp_lost_rule[job] == 1) check(lost_count != 0, "no far start was lost");
+      end
       check(span <= (decisions - 1) * int'(JOB_CYCLES_MAX), $sformatf(
             "throughput %0d cycles for %0d jobs", span, decisions - 1));
 

@@ -21,10 +21,13 @@ module tb_fmg_ft_decide;
   logic [MANT_W-1:0] numerator;
   logic [MANT_W-1:0] denominator;
   logic signed [POS_W:0] body_pos;
+  logic signed [POS_W:0] window_pos;
+  logic far_path;
+  logic far_lost;
   logic at_edge;
-  logic [MAG_W-1:0] mag_before;
-  logic [MAG_W-1:0] mag_at;
-  logic [MAG_W-1:0] mag_after;
+  logic [FAR_MAG_W-1:0] mag_before;
+  logic [FAR_MAG_W-1:0] mag_at;
+  logic [FAR_MAG_W-1:0] mag_after;
   side_t side_start;
   side_t side_end;
 
@@ -51,6 +54,9 @@ module tb_fmg_ft_decide;
       .peak_numerator       (numerator),
       .peak_denominator     (denominator),
       .body_pos             (body_pos),
+      .window_pos           (window_pos),
+      .far_path             (far_path),
+      .far_lost             (far_lost),
       .at_edge              (at_edge),
       .mag_before           (mag_before),
       .mag_at               (mag_at),
@@ -166,10 +172,16 @@ module tb_fmg_ft_decide;
     denominator = MANT_W'($urandom % ((1 << MANT_W) - 1) + 1);
     numerator = (number % 3 == 0) ? MANT_W'($urandom) : MANT_W'($urandom % denominator);
     body_pos = (POS_W + 1)'(300 + $urandom % 400);
+    far_path = ($urandom % 3) == 0;
+    far_lost = far_path && ($urandom % 2) == 0;
+    window_pos = (far_path && !far_lost) ? body_pos + (POS_W + 1)'(33 + $urandom % 192) : body_pos;
     at_edge = ($urandom % 6) == 0;
-    mag_at = MAG_W'($urandom);
-    mag_before = MAG_W'($urandom % (number % 4 == 0 ? (1 << MAG_W) - 1 : int'(mag_at) + 1));
-    mag_after = MAG_W'($urandom % (number % 4 == 1 ? (1 << MAG_W) - 1 : int'(mag_at) + 1));
+    // Far magnitudes are up to 36 bits, near ones 31
+    mag_at = (number % 3 == 0) ? FAR_MAG_W'({$urandom, $urandom}) : FAR_MAG_W'($urandom % (1 << MAG_W));
+    mag_before = FAR_MAG_W'(longint'({$urandom, $urandom}) %
+                            (number % 4 == 0 ? (longint'(1) << FAR_MAG_W) - 1 : longint'(mag_at) + 1));
+    mag_after = FAR_MAG_W'(longint'({$urandom, $urandom}) %
+                           (number % 4 == 1 ? (longint'(1) << FAR_MAG_W) - 1 : longint'(mag_at) + 1));
     side_start.time_lo = TIME_LO_W'($urandom);
     side_start.arrival = CYCLE_W'($urandom);
     side_end.time_lo = TIME_LO_W'($urandom);
@@ -220,8 +232,10 @@ module tb_fmg_ft_decide;
         else not_late_seen++;
         check(decision.start_index == body - INDEX_W'(256 + 2 * cp), $sformatf(
               "vector %0d start_index", number));
-        check(decision.window_index == body - INDEX_W'(ctx.job.cfg.backoff), $sformatf(
-              "vector %0d window_index", number));
+        check(
+            decision.window_index == ctx.base + INDEX_W'(window_pos) -
+                  INDEX_W'(ctx.job.cfg.backoff),
+            $sformatf("vector %0d window_index", number));
         check(decision.start_time == start_time, $sformatf(
               "vector %0d start_time %h expected %h", number, decision.start_time, start_time));
         check(int'($signed(decision.frac)) == frac, $sformatf(
@@ -245,7 +259,7 @@ module tb_fmg_ft_decide;
               ));
         check(
             decision.quality.low_metric == low_metric && decision.quality.late == late &&
-              !decision.quality.far_path,
+              decision.quality.far_path == far_path,
             $sformatf("vector %0d quality bits", number));
         check(
             header_valid && header.stream == decision.stream &&
@@ -256,7 +270,8 @@ module tb_fmg_ft_decide;
               header.header.frac == decision.frac && header.header.cfo == decision.cfo &&
               header.header.quality == decision.quality &&
               header.header.frame_count == decision.frame_count &&
-              header.header.epoch == decision.epoch && header.header.reserved == '0,
+              header.header.epoch == decision.epoch && header.header.reserved == '0 &&
+              header.header.far_lost == far_lost,
             $sformatf("vector %0d header fields", number));
         frame_count[stream]++;
       end else begin
@@ -285,6 +300,9 @@ module tb_fmg_ft_decide;
     numerator = '0;
     denominator = '0;
     body_pos = '0;
+    window_pos = '0;
+    far_path = 1'b0;
+    far_lost = 1'b0;
     at_edge = 1'b0;
     mag_before = '0;
     mag_at = '0;
