@@ -92,19 +92,26 @@ are found by bit-serial compares, so no divider is needed.
 
 The far scan (``fmg_ft_far``) starts in the same cycle as the near one and
 reads the clean copy's second port, which the metric has released by then.
-It has 228 lag registers for the 224 far lags (four spare for the word
-alignment), takes two taps a cycle like the near one and needs 58 words of
-prefill and 32 steps for its 64 taps, about 92 cycles. Its magnitudes use
-the near scan's shift, with the sum doubled so that ``|2 cf|^2`` compares
-directly against ``C``, and a scaled component of 18 bits, so a far path up
-to eight times the power of ``C`` does not saturate. We square eight lags a
-cycle and keep only the largest magnitude of each group of eight. Once
-``C`` is known, the first group whose maximum reaches the threshold is
-picked in two cycles, and that group and its two neighbours pass through
-the squares again to give ``l_far`` and the three magnitudes of the
-parabola. We chose registers over passes because a second pass of the
-near scan's registers would cost about 110 cycles a job, which the
-decision latency cannot absorb.
+It has 232 lag registers for the 224 far lags (the spare ones absorb the
+word alignment), each with two accumulators, one per 64-tap half. The
+window holds 304 samples, so the second half of lag ``j`` simply reads
+window entry ``j + 64``. Both halves take two taps a cycle, which needs 76
+words of prefill and 32 steps, about 110 cycles. The window keeps each
+sample as the sum and the difference of its components, so a sign tap only
+selects and negates, and every pipeline stage holds one add.
+
+The magnitudes use the near scan's shift, with each half doubled so that
+``|2 cf|^2`` compares directly against ``C``, and a scaled component of 18
+bits, so a far path up to eight times the power of ``C`` does not
+saturate. Once ``C`` is known, eight lags a cycle (32 multipliers) are
+squared from the earliest group on, and the first lag whose two halves both
+reach ``C / 2`` ends the scan. The near scan also reports its peak lag
+``l_pk`` and the magnitudes around it, which place the windows of a far
+job. The group before and, when needed, the
+one after give the parabola's neighbours. We chose registers over passes
+because a second pass of the near scan's registers would cost about 110
+cycles a job, which neither the decision latency nor the history retention
+can absorb.
 
 A far placement needs the input time of sample ``F``, which lies before the
 span. The engine reads the one history column that holds ``F`` through the
@@ -133,11 +140,12 @@ cycles a job                                    at most 300 (metric about 130,
                                                 about 140, the far read and the
                                                 hand-over about 20)
 job buffers                                     two, unchanged
-far lag registers                               228 of two 25-bit components
+far lag registers                               232, two halves of two 25-bit
+                                                components each
 oldest sample a snapshot needs, at posting      ``2 S + E + 527 + 2 CP`` = 767
                                                 samples old
 oldest far sample ``F``, at posting             ``2 S + 527 + 2 CP + R`` = 943
-``DECISION_LATENCY``                            26,000 cycles
+``DECISION_LATENCY``                            26,400 cycles
 =============================================== ================================
 
 History retention is counted from the posting sample. The 32nd job's
@@ -147,7 +155,8 @@ is 241 samples at 11 Msps (38.64 cycles a sample). Its oldest sample is then
 earliest near frame start ``F`` (``d_pk = d^ - S`` and ``l_fa = -E``). The
 near ``F`` has to be read during the snapshot, so the span must keep the
 ``E`` samples ahead of the metric's own earliest sample, and the margin
-grows only with a faster job: at 272 cycles a job it is 38 samples.
+grows only with a faster job: at the 286 cycles a job measured at the
+largest settings it is 27 samples.
 
 The far ``F`` is read at the end of the job's search, so it stays in the
 history while ``943 - (R - |l_far|) + w <= 1,023`` with ``w`` the job's wait
@@ -156,15 +165,27 @@ for the first 9 of 32 aligned jobs, and at 8 Msps (53.125 cycles a
 sample) a far path at 160 samples for the first 24. At 1/8 prefix the 64
 samples fewer raise these to 18 and 32. A single stream, or streams that
 are not aligned, never meet the limit. Beyond it the FRAME carries
-``lost`` rather than a wrong time.
+``lost`` rather than a wrong time. Keeping the time bits of the entries the
+history overwrites (a time-only ring of 256 entries a stream) would remove
+the limit, and is left for a later change.
+
+We tried the far rule on a floating-point walk before building it. With a
+single 64-tap window and the ARRIVAL_SHIFT level, sidelobes set ``far`` in
+35 of 92 single-path frames at a 1/8 prefix and in up to 120 of 200 SUI-3
+frames at 10 dB. With both halves and the fixed level ``C / 2`` no frame of
+SUI-3 at 8 or 11 Msps (100 a prefix) set ``far``, nor any AWGN frame (60 a
+prefix, walked at the looser level ``C / 4``). In SUI-6
+at 10 dB it was set in 0 to 3 of about 95 frames a case, some of them on
+a sidelobe ahead of the first path.
 
 The decision latency adds to the old terms the far reach, because the far
 ``e`` can be ``R`` samples earlier than the search window. The worst is
 ``2 S + R + 16 = 304`` samples at 8 Msps, 16,150 cycles, then 96 for the
-slot pipeline and the CFO unit, 32 x 300 = 9,600 for the jobs and 16 for the
-hand-over, 25,862 in all. ``DECISION_LATENCY`` is 26,000 (PARAMS[31:16] =
-1,625), which leaves 138 cycles, about four cycles a job. A job that grew
-past 304 cycles would need a larger constant.
+slot pipeline and the CFO unit, 210 for the first job's snapshot (no
+search overlaps it), 32 x 300 = 9,600 for the jobs and 16 for the
+hand-over, 26,072 in all. ``DECISION_LATENCY`` is 26,400 (PARAMS[31:16] =
+1,650), which leaves 328 cycles, about ten cycles a job. The unit tests
+measure 286 cycles a job at the largest settings.
 
 FFT
 ---

@@ -269,13 +269,14 @@ Far paths
 ~~~~~~~~~
 
 A first path can lie further ahead of the strongest one than ``E`` allows,
-for example the SUI-6 case whose echo 14 to 20 us late is stronger than the
-direct path (up to 160 samples at 8 Msps and 220 at 11 Msps). The far scan
-looks for it with the first 64 reference samples only:
+for example in the SUI-6 case whose echo 14 to 20 us late is stronger than
+the direct path (up to 160 samples at 8 Msps and 220 at 11 Msps). The far
+scan looks for it with the two halves of the reference taken apart:
 
 .. code-block:: text
 
-   cf(l) = sum_{k=0}^{63} y(d_pk - 255 + l + k) s(k),   l = -R .. -E-1
+   cf1(l) = sum_{k=0}^{63}   y(d_pk - 255 + l + k) s(k)
+   cf2(l) = sum_{k=64}^{127} y(d_pk - 255 + l + k) s(k),   l = -R .. -E-1
 
 ``R = min(FAR_REACH, 224)``. The scan is off when ``R <= E``, when the job
 is a false detection and when no reference has been built. The far arrival
@@ -283,26 +284,40 @@ is a false detection and when no reference has been built. The far arrival
 
 .. code-block:: text
 
-   4 |cf(l)|^2 >= C * 2^-ARRIVAL_SHIFT   and   C > 0
+   4 |cf1(l)|^2 >= C / 2   and   4 |cf2(l)|^2 >= C / 2   and   C > 0
 
-The factor 4 puts the 64-tap power on the scale of the 128-tap ``C``. When
+The factor 4 puts each 64-tap half on the scale of the 128-tap ``C``, so a
+path of power ``p`` relative to the strongest near path gives about ``p C``
+in each half, and a first path down to half that power (-3 dB) sets
+``far``. The far level is fixed and does not follow ARRIVAL_SHIFT, because
+correlation sidelobes of the paths inside the prefix reach about a quarter
+of ``C`` at some far lags (one path at a 1/8 prefix, or SUI-3 at 10 dB). When
 no far lag qualifies the near placement stands and ``far`` is clear, so a
 job with the scan off gives exactly the decision it gave before.
 
-The short reference is what keeps replicas out. A window 128 lags ahead of
-a path covers only section A's body, which is not correlated with section
-B's first half, and it ends at least one sample before section B's prefix.
-The 128-tap ``c`` has a replica of relative amplitude ``CP / 128`` there,
-``cf`` has none. A path's replica 128 lags later can never precede the path
-itself, so the earliest crossing is a real path. For a path of power ``p``
-relative to the strongest, ``4 |cf|^2`` is about ``p C``, so with
-ARRIVAL_SHIFT 2 a first path down to a quarter of the strongest path's
-power (-6 dB) sets ``far``.
+Taking the halves apart is what keeps replicas out. The 128-tap ``c`` of a
+path has a replica of relative amplitude ``CP / 128`` 128 lags ahead of it,
+because that window ends on section B's prefix. There ``cf2`` sees the
+prefix but ``cf1`` sees only section A's body, so the replica fails the
+first condition. Requiring both halves also keeps most sidelobes from being
+taken for a far path. Section A carries the conjugated table on every
+fourth subcarrier, as the standard defines the preamble, so it correlates
+only weakly with the reference. A preamble whose section A used the table
+itself would correlate at about half the power of the path.
+
+A path's full replica lies 128 lags after it, because section B repeats
+every 128 samples. When the first path is 113 to 176 samples ahead, that
+replica falls inside the near window and can become ``l_fa``, on no path at
+all. So when ``far`` is set, the near placement uses the near peak ``l_pk``
+(the lag of ``C``, the earliest on a tie) instead of ``l_fa``:
+``b0n = d_pk - 255 + l_pk``. When the first path is close to 128 ahead its
+replica also adds to ``C``, which raises the far level, so ``far`` can be
+missed there.
 
 When ``l_far`` exists, ``far`` is set and the frame is placed on the first
 path: ``b0 = d_pk - 255 + l_far``. The fractional timing is then the vertex
-of the parabola through ``|cf|^2`` at ``l_far - 1``, ``l_far`` and
-``l_far + 1``, with the same clamp and scale, and it is zero when
+of the parabola through ``|cf1|^2 + |cf2|^2`` at ``l_far - 1``, ``l_far``
+and ``l_far + 1``, with the same clamp and scale, and it is zero when
 ``l_far = -R`` or ``l_far = -E-1`` or where the curvature is not negative.
 ``frac`` always refers to the frame start ``F``.
 
@@ -313,15 +328,21 @@ time.
 
 Sample ``F`` of a far placement lies up to ``R - E`` samples before the
 job's span, so its input time is read from the stream's history when the
-job is decided. If the history no longer holds sample ``F`` (more than
-1,024 samples of the stream were written after it, which needs many queued
-jobs, see the design notes), the FRAME keeps the near placement and its
-fraction, ``far`` stays set and ``lost`` is set.
+job is decided. If the history no longer holds sample ``F`` (1,024 or more
+samples of the stream were written after it), the FRAME is placed at
+``b0n`` with the fraction of the parabola around ``l_pk``, ``far`` stays
+set and ``lost`` is set. This happens only when jobs queue, and it is a
+limit of the block under aligned load. With 32 streams aligned at 11 Msps,
+a 1/4 prefix and a first path 220 samples ahead, the jobs served from the
+10th on find ``F`` gone (23 of 32 report ``lost``). At 8 Msps with a first
+path 160 samples ahead the jobs from the 25th on do. A single stream, or
+streams whose frames do not arrive together, are not affected.
 
 Decision
 ~~~~~~~~
 
-``b0`` is ``d_pk - 255 + l_far`` for a far placement and ``b0n`` otherwise.
+``b0`` is ``d_pk - 255 + l_far`` when ``far`` is set and ``lost`` is not, and
+``b0n`` otherwise.
 
 ============================ ==========================================================
 Item                         Value
@@ -334,11 +355,11 @@ decided last B sample ``e``  ``b0 + 255``
 ============================ ==========================================================
 
 For example, at 11 Msps with a 1/8 prefix, a direct path 200 samples ahead
-of an echo 3 dB stronger gives ``l_fa`` near 0 and ``l_far`` near -200. The
+of an echo 1 dB stronger gives ``l_pk`` near 0 and ``l_far`` near -200. The
 FRAME reports the input time of ``b0n - 200 - 320``, ``far`` is set, and
 the section-B window still starts at ``b0n - BACKOFF``.
 
-A FRAME is released on the output exactly ``DECISION_LATENCY = 26,000``
+A FRAME is released on the output exactly ``DECISION_LATENCY = 26,400``
 cycles after the arrival cycle of sample ``e``, while ``m_axis_tready`` stays
 high. The constant is derived as follows.
 
@@ -348,9 +369,10 @@ Term                                                            Cycles
 ``e`` to the posting sample, at most ``2 S + R + 16`` = 304
 samples at 8 Msps (53.125 cycles a sample)                      16,150
 slot pipeline and CFO estimate                                  96
+the first job's snapshot, which no search overlaps              210
 31 jobs queued ahead and the job itself, 300 cycles each        9,600
 header hand-over to the output                                  16
-total 25,862, rounded up with margin                            26,000
+total 26,072, rounded up with margin                            26,400
 =============================================================== ==========
 
 A decision that is ready less than 8 cycles before its release cycle goes
@@ -522,7 +544,7 @@ Global registers
 Offset    Name         Access Fields (reset value)
 ========= ============ ====== ============================================================
 0x0000    ID           RO     0x464D4701
-0x0004    PARAMS       RO     [5:0] NUM_STREAMS, [12:8] SAMPLE_W, [31:16] 1625 (26,000 / 16)
+0x0004    PARAMS       RO     [5:0] NUM_STREAMS, [12:8] SAMPLE_W, [31:16] 1650 (26,400 / 16)
 0x0008    CONTROL      W1     [0] BUILD: run the inverse FFT of the table (reads 0)
 0x000C    STATUS       RO     [0] IDLE (1), [1] BUILD_PENDING (0), [2] REF_READY (0)
 0x0010    IRQ_STATUS   W1C    sticky event bits, below (0)
