@@ -85,9 +85,11 @@ pseudo-path added, and the time and arrival bits.
 The metric builds its first sums four terms a cycle and then slides one
 position a cycle, comparing peaks by 18-bit mantissas. The near
 cross-correlation accumulates its 68 lag registers at once, two taps a
-cycle, from the first read port of the clean copy. The product pairs are
-registered before they reach the accumulators, so every stage holds one
-add. A scan then finds the near arrival. The fraction and the metric level
+cycle, from the first read port of the clean copy. Its window keeps each
+sample as the sum and the difference of its components, so a sign tap only
+selects and negates, and the pair sums are registered before the
+accumulators, so every stage holds one add. A scan then finds the near
+arrival and the near peak ``l_pk``. The fraction and the metric level
 are found by bit-serial compares, so no divider is needed.
 
 The far scan (``fmg_ft_far``) starts in the same cycle as the near one and
@@ -96,19 +98,16 @@ It has 232 lag registers for the 224 far lags (the spare ones absorb the
 word alignment), each with two accumulators, one per 64-tap half. The
 window holds 304 samples, so the second half of lag ``j`` simply reads
 window entry ``j + 64``. Both halves take two taps a cycle, which needs 76
-words of prefill and 32 steps, about 110 cycles. The window keeps each
-sample as the sum and the difference of its components, so a sign tap only
-selects and negates, and every pipeline stage holds one add.
+words of prefill and 32 steps, about 110 cycles, with the same one-add
+stages as the near scan.
 
 The magnitudes use the near scan's shift, with each half doubled so that
 ``|2 cf|^2`` compares directly against ``C``, and a scaled component of 18
 bits, so a far path up to eight times the power of ``C`` does not
 saturate. Once ``C`` is known, eight lags a cycle (32 multipliers) are
 squared from the earliest group on, and the first lag whose two halves both
-reach ``C / 2`` ends the scan. The near scan also reports its peak lag
-``l_pk`` and the magnitudes around it, which place the windows of a far
-job. The group before and, when needed, the
-one after give the parabola's neighbours. We chose registers over passes
+reach ``C / 2`` ends the scan. The group before and, when needed, the one
+after give the parabola's neighbours. We chose registers over passes
 because a second pass of the near scan's registers would cost about 110
 cycles a job, which neither the decision latency nor the history retention
 can absorb.
@@ -169,14 +168,14 @@ are not aligned, never meet the limit. Beyond it the FRAME carries
 history overwrites (a time-only ring of 256 entries a stream) would remove
 the limit, and is left for a later change.
 
-We tried the far rule on a floating-point walk before building it. With a
-single 64-tap window and the ARRIVAL_SHIFT level, sidelobes set ``far`` in
+A floating-point walk of the rules gave these figures. With a single 64-tap
+window and the ARRIVAL_SHIFT level, sidelobes set ``far`` in
 35 of 92 single-path frames at a 1/8 prefix and in up to 120 of 200 SUI-3
 frames at 10 dB. With both halves and the fixed level ``C / 2`` no frame of
 SUI-3 at 8 or 11 Msps (100 a prefix) set ``far``, nor any AWGN frame (60 a
-prefix, walked at the looser level ``C / 4``). In SUI-6
-at 10 dB it was set in 0 to 3 of about 95 frames a case, some of them on
-a sidelobe ahead of the first path.
+prefix, walked at the looser level ``C / 4``). In SUI-6 at 10 dB it was set
+in 0 to 3 of about 95 frames a case, some of them on a sidelobe ahead of
+the first path.
 
 The decision latency adds to the old terms the far reach, because the far
 ``e`` can be ``R`` samples earlier than the search window. The worst is
