@@ -30,7 +30,11 @@ module fmg_fine_timing_checker
     input decision_t                ft_all_decision,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                     ft_out_header_valid,
-    input logic                     ft_regs_busy
+    input logic                     ft_regs_busy,
+    input logic                     far_owns,
+    input logic                     far_response,
+    input logic                     far_waiting,
+    input logic                     snapshot_request
 );
 
   // Jobs taken and not yet decided, oldest first
@@ -139,6 +143,15 @@ module fmg_fine_timing_checker
       ft_out_header_valid |-> ft_all_decision_valid && ft_all_decision.found)
   else $error("fine timing: header without a found decision");
 
+  // Far start read
+  a_far_read_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) far_owns |-> !snapshot_request)
+  else $error("fine timing: far read and snapshot request together");
+
+  a_far_response_awaited :
+  assert property (@(posedge clk) disable iff (!rst_n) far_response |-> far_waiting)
+  else $error("fine timing: far start response outside the history wait");
+
   a_busy_with_work :
   assert property (@(posedge clk) disable iff (!rst_n) flight_count_q != '0 |-> ft_regs_busy)
   else $error("fine timing: idle with a job in flight");
@@ -169,5 +182,9 @@ bind fmg_fine_timing fmg_fine_timing_checker u_checker (
     .ft_all_decision_valid(ft_all_decision_valid),
     .ft_all_decision      (ft_all_decision),
     .ft_out_header_valid  (ft_out_header_valid),
-    .ft_regs_busy         (ft_regs_busy)
+    .ft_regs_busy         (ft_regs_busy),
+    .far_owns             (far_owns),
+    .far_response         (far_response),
+    .far_waiting          (search_state_q == SEARCH_HISTORY),
+    .snapshot_request     (snapshot_req.valid)
 );

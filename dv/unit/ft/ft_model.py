@@ -458,12 +458,17 @@ FAR_CASES = (
 )
 
 
-def build_far_cases(seed):
+def build_far_cases(seed, worst=False):
     rng = np.random.default_rng(seed)
     section_a, section_b = preamble(rng)
     ref = quantize(section_b * 0.5)
     jobs, streams, expected = [], [], []
-    for number, (cp_sel, lead, step, early, reach, search, kind, lost_rule) in enumerate(FAR_CASES):
+    cases = FAR_CASES
+    if worst:
+        # Largest settings, first path just past the early reach: the far hit
+        # comes in the last groups and every job reads its start from the history
+        cases = [(0, int(lead), 38, 48, 224, 32, "far", 2) for lead in rng.integers(62, 72, 32)]
+    for number, (cp_sel, lead, step, early, reach, search, kind, lost_rule) in enumerate(cases):
         cp = CP_LENGTH[cp_sel]
         level = float(rng.uniform(0.15, 0.35))
         cfo = float(rng.uniform(-0.3, 0.3))
@@ -553,7 +558,7 @@ def main():
                         help="first paths ahead of a stronger echo, replicas and edges")
     args = parser.parse_args()
     if args.far:
-        jobs, streams, expected, ref = build_far_cases(args.seed)
+        jobs, streams, expected, ref = build_far_cases(args.seed, args.worst)
     else:
         jobs, streams, expected, ref = build_cases(args.seed, args.worst, not args.no_reference)
     write_cases(args.out, jobs, streams, expected, ref)

@@ -52,4 +52,5 @@ run_case ft_reset_mid_traffic "--seed 20261220" "+reset_after=3000"
 run_case ft_no_reference "--seed 5 --no-reference" "+no_reference"
 run_case ft_far_paths "--far --seed 20261220" ""
 run_case ft_far_paths_3 "--far --seed 3" ""
+run_case ft_far_worst_throughput "--far --worst" ""
 exit $status
