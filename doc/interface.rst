@@ -251,52 +251,128 @@ reference samples, ``s(k) = sgn(Re ref(k)) - j sgn(Im ref(k))`` with
 
    c(l) = sum_{k=0}^{127} y(d_pk - 255 + l + k) s(k),   l = -E .. 15
 
-``E`` is XCORR_EARLY (at most 48). ``C = max |c(l)|^2``, and the first
+``E`` is XCORR_EARLY (at most 48). ``C = max |c(l)|^2``, and the near
 arrival ``l_fa`` is the smallest ``l`` with ``|c(l)|^2 >= C * 2^-ARRIVAL_SHIFT``.
 Section B repeats every 128 samples, so every path has a replica 128 lags
-away, and the early reach must stay below 128 lags minus the delay spread.
-The first sample of section B's body is then ``b0 = d_pk - 255 + l_fa``.
+away in ``c``, and the early reach must stay below 128 lags minus the delay
+spread. The near placement puts the first sample of section B's body at
+``b0n = d_pk - 255 + l_fa``.
 
-When the first path lies more than ``E`` samples ahead of the strongest one,
-the rule can only find the strongest path or a replica inside the window.
-SUI-6 at 8 or 11 Msps with its 14 us echo stronger than the direct path is
-such a case. The block reports the placement that the rule gives, and the
-model reproduces it. A scan of the far lags that sets ``far_path`` in the
-quality field is specified below but not yet built (see the known issues in
-the README).
+The fractional timing of the near arrival is the vertex of a parabola
+through ``|c|^2`` at ``l_fa - 1``, ``l_fa`` and ``l_fa + 1``,
+``(c- - c+) / (2 (c- - 2 c0 + c+))``, clamped to -0.5 to 0.5 and given as a
+signed number in 1/128 sample, from -64 to 63. It is zero at the window
+edges (``l_fa = -E`` or ``l_fa = 15``) or where the curvature is not
+negative.
 
-The fractional timing is the vertex of a parabola through ``|c|^2`` at
-``l_fa - 1``, ``l_fa`` and ``l_fa + 1``, ``(c- - c+) / (2 (c- - 2 c0 + c+))``,
-clamped to -0.5 to 0.5 and given as a signed number in 1/128 sample, from
--64 to 63.
-It is zero at the window edges or where the curvature is not negative.
+Far paths
+~~~~~~~~~
+
+A first path can lie further ahead of the strongest one than ``E`` allows,
+for example in the SUI-6 case whose echo 14 to 20 us late is stronger than
+the direct path (up to 160 samples at 8 Msps and 220 at 11 Msps). The far
+scan looks for it with the two halves of the reference taken apart:
+
+.. code-block:: text
+
+   cf1(l) = sum_{k=0}^{63}   y(d_pk - 255 + l + k) s(k)
+   cf2(l) = sum_{k=64}^{127} y(d_pk - 255 + l + k) s(k),   l = -R .. -E-1
+
+``R = min(FAR_REACH, 224)``. The scan is off when ``R <= E``, when the job
+is a false detection and when no reference has been built. The far arrival
+``l_far`` is the smallest ``l`` of that range with
+
+.. code-block:: text
+
+   4 |cf1(l)|^2 >= C / 2   and   4 |cf2(l)|^2 >= C / 2   and   C > 0
+
+The factor 4 puts each 64-tap half on the scale of the 128-tap ``C``, so a
+path of power ``p`` relative to the strongest near path gives about ``p C``
+in each half, and a first path down to half that power (-3 dB) sets
+``far``. The far level is fixed and does not follow ARRIVAL_SHIFT, because
+correlation sidelobes of the paths inside the prefix reach about a quarter
+of ``C`` at some far lags (one path at a 1/8 prefix, or SUI-3 at 10 dB). When
+no far lag qualifies the near placement stands and ``far`` is clear, so a
+job with the scan off gives exactly the decision it gave before.
+
+Taking the halves apart is what keeps replicas out. The 128-tap ``c`` of a
+path has a replica of relative amplitude ``CP / 128`` 128 lags ahead of it,
+because that window ends on section B's prefix. There ``cf2`` sees the
+prefix but ``cf1`` sees only section A's body, so the replica fails the
+first condition. Requiring both halves also keeps most sidelobes from being
+taken for a far path. Section A carries the conjugated table on every
+fourth subcarrier, as the standard defines the preamble, so it correlates
+only weakly with the reference. A preamble whose section A used the table
+itself would correlate at about half the power of the path.
+
+A path's full replica lies 128 lags after it, because section B repeats
+every 128 samples. When the first path is 113 to 176 samples ahead, that
+replica falls inside the near window and can become ``l_fa``, on no path at
+all. So when ``far`` is set, the near placement uses the near peak ``l_pk``
+(the lag of ``C``, the earliest on a tie) instead of ``l_fa``:
+``b0n = d_pk - 255 + l_pk``. When the first path is close to 128 ahead its
+replica also adds to ``C``, which raises the far level, so ``far`` can be
+missed there.
+
+When ``l_far`` exists, ``far`` is set and the frame is placed on the first
+path: ``b0 = d_pk - 255 + l_far``. The fractional timing is then the vertex
+of the parabola through ``|cf1|^2 + |cf2|^2`` at ``l_far - 1``, ``l_far``
+and ``l_far + 1``, with the same clamp and scale, and it is zero when
+``l_far = -R`` or ``l_far = -E-1`` or where the curvature is not negative.
+``frac`` always refers to the frame start ``F``.
+
+The symbol windows keep the near placement ``b0n`` in every case. It holds
+the strongest energy inside the prefix reach and demodulates better than a
+window on a weak first path, and every SYMBOL header gives its own window
+time.
+
+Sample ``F`` of a far placement lies up to ``R - E`` samples before the
+job's span, so its input time is read from the stream's history when the
+job is decided. If the history no longer holds sample ``F`` (1,024 or more
+samples of the stream were written after it), the FRAME is placed at
+``b0n`` with the fraction of the parabola around ``l_pk``, ``far`` stays
+set and ``lost`` is set. This happens only when jobs queue, and it is a
+limit of the block under aligned load. With 32 streams aligned at 11 Msps,
+a 1/4 prefix and a first path 220 samples ahead, the jobs served from the
+10th on find ``F`` gone (23 of 32 report ``lost``). At 8 Msps with a first
+path 160 samples ahead the jobs from the 25th on do. A single stream, or
+streams whose frames do not arrive together, are not affected.
 
 Decision
 ~~~~~~~~
+
+``b0`` is ``d_pk - 255 + l_far`` when ``far`` is set and ``lost`` is not, and
+``b0n`` otherwise.
 
 ============================ ==========================================================
 Item                         Value
 ============================ ==========================================================
 frame start index ``F``      ``b0 - 256 - 2 CP`` (first sample of section A's prefix)
 frame start time             the input time of sample ``F``, exactly
-section-B window start       ``b0 - BACKOFF``
-symbol ``k`` window start    ``b0 - BACKOFF + (k + 1)(256 + CP)``, k = 0 is the FCH
+section-B window start       ``b0n - BACKOFF``
+symbol ``k`` window start    ``b0n - BACKOFF + (k + 1)(256 + CP)``, k = 0 is the FCH
 decided last B sample ``e``  ``b0 + 255``
 ============================ ==========================================================
 
-A FRAME is released on the output exactly ``DECISION_LATENCY = 17,000``
+For example, at 11 Msps with a 1/8 prefix, a direct path 200 samples ahead
+of an echo 1 dB stronger gives ``l_pk`` near 0 and ``l_far`` near -200. The
+FRAME reports the input time of ``b0n - 200 - 320``, ``far`` is set, and
+the section-B window still starts at ``b0n - BACKOFF``.
+
+A FRAME is released on the output exactly ``DECISION_LATENCY = 26,400``
 cycles after the arrival cycle of sample ``e``, while ``m_axis_tready`` stays
 high. The constant is derived as follows.
 
 =============================================================== ==========
 Term                                                            Cycles
 =============================================================== ==========
-``e`` to the posting sample, at most ``2 S + E + 16`` = 128
-samples at 8 Msps (53.125 cycles a sample)                      6,800
+``e`` to the posting sample, at most ``2 S + R + 16`` = 304
+samples at 8 Msps (53.125 cycles a sample)                      16,150
 slot pipeline and CFO estimate                                  96
+the first job's snapshot, which no search overlaps              210
 31 jobs queued ahead and the job itself, 300 cycles each        9,600
 header hand-over to the output                                  16
-total, rounded up with margin                                   17,000
+total 26,072, rounded up with margin                            26,400
 =============================================================== ==========
 
 A decision that is ready less than 8 cycles before its release cycle goes
@@ -401,13 +477,14 @@ Bits        Field  Meaning
 127:64      time   input time of the frame's first sample
 63:48       cfo    signed, 2^-13 subcarrier spacing
 47:40       frac   signed, 1/128 sample
-39          far    first path may lie beyond the early reach (not yet built, 0)
+39          far    a first path was found beyond the early reach (far scan)
 38          late   released after its due cycle
 37          low    ``M(d_pk) < 2 THR128``
 36:32       metric ``min(31, floor(32 M(d_pk)))``
 31:16       frame  found frames of the stream since the global reset, before this one
 15:12       epoch  the stream's epoch when the job was posted
-11:0        0
+11          lost   ``far`` set, but sample ``F`` had left the history, near placement
+10:0        0
 =========== ====== =============================================================
 
 SYMBOL header (``tuser = 1``):
@@ -467,7 +544,7 @@ Global registers
 Offset    Name         Access Fields (reset value)
 ========= ============ ====== ============================================================
 0x0000    ID           RO     0x464D4701
-0x0004    PARAMS       RO     [5:0] NUM_STREAMS, [12:8] SAMPLE_W, [31:16] 1625 (26,000 / 16)
+0x0004    PARAMS       RO     [5:0] NUM_STREAMS, [12:8] SAMPLE_W, [31:16] 1650 (26,400 / 16)
 0x0008    CONTROL      W1     [0] BUILD: run the inverse FFT of the table (reads 0)
 0x000C    STATUS       RO     [0] IDLE (1), [1] BUILD_PENDING (0), [2] REF_READY (0)
 0x0010    IRQ_STATUS   W1C    sticky event bits, below (0)

@@ -22,6 +22,7 @@ rtl/fmg_fft_twiddle_rom.sv
 rtl/fmg_fine_timing.sv
 rtl/fmg_ft_buffer.sv
 rtl/fmg_ft_decide.sv
+rtl/fmg_ft_far.sv
 rtl/fmg_ft_metric.sv
 rtl/fmg_ft_queue.sv
 rtl/fmg_ft_ref.sv
