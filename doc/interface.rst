@@ -161,12 +161,41 @@ PLATEAU (2) its sample 257 + 2 CP (the first is 1) is not its end SEARCH (false 
 WAIT_B (3)  sample ``d^ + S + 16`` has been processed             JOB (job posted)
 JOB (4)     the decision arrives, found                           TRACK
 JOB (4)     the decision arrives, not found                       SEARCH (false detection)
+TRACK (5)   a gated sample has ``M64 >= THR64`` (and R64 > 0)     PLATEAU
 TRACK (5)   the last symbol window of the frame has been read     SEARCH
 =========== ===================================================== ===========================
 
 Entering SEARCH copies the stream's CONFIG, THRESHOLD and PLACEMENT
 registers into its working set and sets the correlator start to the next
 sample, which clears the sums.
+
+A stream in TRACK keeps searching on the same sums while its frame is
+demodulated, so a preamble that arrives before the tracked frame's last
+window is found as it would be in SEARCH. Detection resumes with the first
+sample processed after the found decision has reached the stream, with no
+clear and no new gate. Going from TRACK to PLATEAU clears nothing and keeps
+the working set. When a plateau start and the last window's end reach the
+stream with the same sample, the stream enters PLATEAU.
+
+The tracked frame's windows go on being read during the new plateau and its
+job. What happens next depends on the new job's decision:
+
+* found: the new frame replaces the tracked one. The tracked frame's windows
+  that have not been started when the decision arrives are dropped without
+  being counted, and the new frame's section-B window and symbols follow.
+  A window already started is read to its end.
+* false detection: the stream enters SEARCH as after any false detection,
+  and the tracked frame's remaining windows are still read.
+
+A monitoring receiver must not lose a real frame to a false one, and this
+rule is what guarantees it: a false FRAME (for example from the end of a
+burst) can no longer hide the next preamble. The price is that a false
+detection inside a tracked frame's data that passes THR128 cuts that frame
+short. If the tracked frame's last window had already been started when the
+new frame was found, the end of that window takes the stream from TRACK to
+SEARCH while the new frame is read. The new frame's windows are not
+affected. The stream only shows SEARCH in STATUS and its sums are cleared
+once.
 
 The plateau ends only after 16 samples in a row below THR64 (the
 ``PLATEAU_HOLD`` in ``fmg_pkg``). In a faded frame the lag-64 metric rises
@@ -552,9 +581,9 @@ correlator. The other streams run on untouched, and the stream's counters
 keep counting. A preamble whose first sample is the first sample the
 stream processes after the restart is found like any other. A restart in
 the middle of a frame's symbols starts the search inside data, and the
-burst's end can then give a false FRAME, after which the stream can miss
-its next real frame. This follows from the algorithm and is listed among
-the known issues. Disabling steps
+burst's end can still give a false FRAME. That FRAME no longer hides the
+next one, because the stream searches while it tracks: the next real
+preamble is found and its frame replaces the false one. Disabling steps
 the epoch, enters IDLE and drops the stream's input.
 
 The global reset (``rst_n``) clears all control state: every register to
@@ -579,6 +608,8 @@ restart and a decision in flight                the decision is discarded (``STA
 restart and windows, tokens or records          each is discarded where found (``STALE``)
 restart and RESTART again in the same round     one restart
 slip and a window being read                    the slip applies to the next window not yet started
+a frame found while the stream tracks another   the tracked frame's windows not yet started are dropped
+last window read and a plateau start together  PLATEAU
 table write or BUILD while not IDLE             ``pslverr``, no effect
 BUILD while a build runs                        not IDLE, so ``pslverr``
 two FRAMEs due in one cycle (stalled sink)      earlier release first, then the lower stream
