@@ -151,51 +151,71 @@ the bounds below allow for the mantissa truncation.
 Per-stream state machine
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-=========== ===================================================== ===========================
-State       Leaves when                                           To
-=========== ===================================================== ===========================
-IDLE (0)    the stream is enabled                                 SEARCH
-SEARCH (1)  a gated sample has ``M64 >= THR64`` (and R64 > 0)     PLATEAU
-PLATEAU (2) the 16th sample in a row with ``M64 < THR64``         WAIT_B
-PLATEAU (2) its sample 257 + 2 CP (the first is 1) is not its end SEARCH (false detection)
-WAIT_B (3)  sample ``d^ + S + 16`` has been processed             JOB (job posted)
-JOB (4)     the decision arrives, found                           TRACK
-JOB (4)     the decision arrives, not found                       SEARCH (false detection)
-TRACK (5)   a gated sample has ``M64 >= THR64`` (and R64 > 0)     PLATEAU
-TRACK (5)   the last symbol window of the frame has been read     SEARCH
-=========== ===================================================== ===========================
+=========== ============================================================ ===========================
+State       Leaves when                                                  To
+=========== ============================================================ ===========================
+IDLE (0)    the stream is enabled                                        SEARCH
+SEARCH (1)  a gated sample has ``M64 >= THR64`` (and R64 > 0)            PLATEAU
+PLATEAU (2) the 16th sample in a row with ``M64 < THR64``                WAIT_B
+PLATEAU (2) its sample 257 + 2 CP (the first is 1) is not its end        SEARCH (false detection)
+WAIT_B (3)  sample ``d^ + S + 16`` has been processed                    JOB (job posted)
+JOB (4)     the decision arrives, found                                  TRACK
+JOB (4)     the decision arrives, not found, a tracked frame is open     TRACK (false detection)
+JOB (4)     the decision arrives, not found, no tracked frame is open    SEARCH (false detection)
+TRACK (5)   a gated sample has ``M64 >= THR64``, R64 > 0 and
+            ``16 R128 >= R128t``                                         PLATEAU
+TRACK (5)   the last symbol window of the frame has been read            SEARCH
+=========== ============================================================ ===========================
 
 Entering SEARCH copies the stream's CONFIG, THRESHOLD and PLACEMENT
-registers into its working set and sets the correlator start to the next
-sample, which clears the sums.
+registers into its working set. It also sets the correlator start to the
+next sample, which clears the sums, with one exception: after a false
+decision from a job the sums run on, unless the copied CP_SEL differs from
+the working one.
 
 A stream in TRACK keeps searching on the same sums while its frame is
 demodulated, so a preamble that arrives before the tracked frame's last
-window is found as it would be in SEARCH. Detection resumes with the first
-sample processed after the found decision has reached the stream, with no
-clear and no new gate. Going from TRACK to PLATEAU clears nothing and keeps
-the working set. When a plateau start and the last window's end reach the
-stream with the same sample, the stream enters PLATEAU.
+window is found as it would be in SEARCH. There is one extra condition. A
+plateau starts in TRACK only while ``16 R128(n) >= R128t``, where ``R128t``
+is the tracked frame's R128 at its first peak. We need it because the end
+of a burst leaves a few data terms in the lag-64 window, and at high SNR
+they pass THR64 and then THR128. Those samples are far quieter than the
+frame, so the power condition stops them, while a real preamble on the
+same carrier passes it unless it is more than 12 dB weaker than the tracked
+frame. Detection in TRACK resumes with the first sample processed after the
+found decision has reached the stream, with no clear and no new gate. Going
+from TRACK to PLATEAU clears nothing and keeps the working set. When a
+plateau start and the last window's end reach the stream with the same
+sample, the stream enters PLATEAU.
 
-The tracked frame's windows go on being read during the new plateau and its
-job. What happens next depends on the new job's decision:
+A tracked frame is *open* from its found decision until its last window
+has been read, the stream is restarted or disabled, or a plateau is too
+long. While it is open, the frame's windows go on being read during a new
+plateau and its job, and a false decision returns the stream to TRACK.
 
-* found: the new frame replaces the tracked one. The tracked frame's windows
-  that have not been started when the decision arrives are dropped without
-  being counted, and the new frame's section-B window and symbols follow.
-  A window already started is read to its end.
-* false detection: the stream enters SEARCH as after any false detection,
-  and the tracked frame's remaining windows are still read.
+Every found decision replaces the stream's earlier frame, whatever state
+the detection started in. Windows of the earlier frame that have not been
+started when the decision arrives are dropped without being counted, and a
+window already started is read to its end, so how many SYMBOL records the
+earlier frame still sends is free. The new frame's section-B window and
+symbols follow. A frame's prefix, BACKOFF, symbol count and CFO are fixed
+by its decision, so a working set copied later does not change its
+windows.
 
-A monitoring receiver must not lose a real frame to a false one, and this
-rule is what guarantees it: a false FRAME (for example from the end of a
-burst) can no longer hide the next preamble. The price is that a false
-detection inside a tracked frame's data that passes THR128 cuts that frame
-short. If the tracked frame's last window had already been started when the
-new frame was found, the end of that window takes the stream from TRACK to
-SEARCH while the new frame is read. The new frame's windows are not
-affected. The stream only shows SEARCH in STATUS and its sums are cleared
-once.
+The earlier frame keeps the stream's epoch, which leaves two effects. A
+slip that the earlier frame's last started window posts after the new
+frame's section-B window has started moves the new frame's windows by one
+sample. If that last window ends after the new frame was found, its end
+takes the stream from TRACK to SEARCH while the new frame is read (only
+STATE shows it, and the sums are cleared once).
+
+The stream does not search from a plateau's first sample to its job's
+decision. A preamble whose section A ends in that time is missed. With a
+full job queue at 11 Msps that can be about 900 samples after a false
+plateau starts. Leaving TRACK at the last window clears the sums, so a
+preamble whose section A ends within 255 + CP samples after that is missed
+as well. Frames that follow each other with no gap (with SYMBOLS matched
+to the frame) can fall into this interval.
 
 The plateau ends only after 16 samples in a row below THR64 (the
 ``PLATEAU_HOLD`` in ``fmg_pkg``). In a faded frame the lag-64 metric rises
@@ -582,8 +602,9 @@ keep counting. A preamble whose first sample is the first sample the
 stream processes after the restart is found like any other. A restart in
 the middle of a frame's symbols starts the search inside data, and the
 burst's end can still give a false FRAME. That FRAME no longer hides the
-next one, because the stream searches while it tracks: the next real
-preamble is found and its frame replaces the false one. Disabling steps
+next one, because the stream searches while it tracks, and the next real
+preamble is found and its frame replaces the false one. The blind interval
+from a plateau to its decision still applies. Disabling steps
 the epoch, enters IDLE and drops the stream's input.
 
 The global reset (``rst_n``) clears all control state: every register to
@@ -608,8 +629,8 @@ restart and a decision in flight                the decision is discarded (``STA
 restart and windows, tokens or records          each is discarded where found (``STALE``)
 restart and RESTART again in the same round     one restart
 slip and a window being read                    the slip applies to the next window not yet started
-a frame found while the stream tracks another   the tracked frame's windows not yet started are dropped
-last window read and a plateau start together  PLATEAU
+a frame found while another has windows due     the earlier frame's windows not yet started are dropped
+last window read and a plateau start together   PLATEAU
 table write or BUILD while not IDLE             ``pslverr``, no effect
 BUILD while a build runs                        not IDLE, so ``pslverr``
 two FRAMEs due in one cycle (stalled sink)      earlier release first, then the lower stream
