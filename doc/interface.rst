@@ -244,7 +244,15 @@ lag-128 sum at ``d^`` (``P128b``) give the estimate, in subcarrier spacings
 
    e64  = angle(P64a) * 2 / pi                    (range +/-2)
    e128 = angle(P128a + P128b) / pi               (range +/-1)
-   e    = e128 + 2k, k in {-1, 0, 1} minimizing |e - e64|, ties to k = 0
+   eu   = e128 + 2k, k in {-1, 0, 1} minimizing |eu - e64|, ties to k = 0
+   e    = eu + (e64 - eu) / 8
+
+The lag-128 estimate is unwrapped with the lag-64 one and then averaged
+with it. The lag-64 estimate turns half the phase per subcarrier over a
+shorter span, so its variance is about six times that of the lag-128
+estimate, and its weight is 1/8 (a shift) at every prefix. Note that the
+two estimates share section A's samples, so the weight is lower than their
+variances alone would give.
 
 The CFO field is ``round(e * 2^13)`` as a signed 16-bit number. The
 derotator applies ``exp(-j 2 pi e i / 256)`` to sample ``i``, with the
