@@ -41,6 +41,14 @@ cycle. Each is held in a one-entry slot per stream and applied when the
 stream's own slot comes round, so every context field has exactly one
 writer.
 
+TRACK shares the SEARCH branch of the state machine. The context keeps a
+``tracking`` bit and the tracked frame's ``R128`` at its first peak, and the
+correlator returns the current ``R128`` with every result, so the power
+condition for a plateau in TRACK is one 44-bit compare in the stage before
+the update. The bit is cleared by the frame's "frame done" event in any
+state, which is how a false decision knows whether to go back to TRACK.
+The correlator takes a new first peak in TRACK as it does in SEARCH.
+
 History
 -------
 

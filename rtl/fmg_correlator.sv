@@ -456,7 +456,7 @@ module fmg_correlator
   end
 
   // Samples held below the threshold inside the plateau still compete
-  assign take = (above64_q14 && tag_q[DECIDE_STAGE].state == ST_SEARCH)
+  assign take = (above64_q14 && tag_q[DECIDE_STAGE].state inside {ST_SEARCH, ST_TRACK})
               || (tag_q[DECIDE_STAGE].state == ST_PLATEAU && greater_q14);
   assign best_next = take ? current : best_q14;
 
@@ -470,6 +470,7 @@ module fmg_correlator
       out_q15.best_p128  <= best_next.p128;
       out_q15.best_r128  <= best_next.r128;
       out_q15.p128       <= p128_q[DECIDE_STAGE];
+      out_q15.r128       <= r128_q[DECIDE_STAGE];
     end
   end
 

@@ -164,6 +164,7 @@ package fmg_pkg;
     csum_t                 best_p128;
     logic [SUM_W-1:0]      best_r128;
     csum_t                 p128;
+    logic [SUM_W-1:0]      r128;
   } corr_out_t;
 
   localparam int unsigned CORR_LATENCY = 16;

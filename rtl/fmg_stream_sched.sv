@@ -83,6 +83,11 @@ module fmg_stream_sched
   localparam int unsigned HOLD_W = $clog2(PLATEAU_HOLD);
   localparam logic [FILL_W-1:0] FILL_MAX = '1;
 
+  // A tracking stream starts a plateau only while R128 is at least 1/16 of
+  // the tracked frame's R128 at its first peak. The end of a burst leaves a
+  // few data terms in the lag-64 window, which pass THR64 at high SNR.
+  localparam int unsigned TRACK_POWER_SHIFT = 4;
+
   // Context read at the correlator output and written back one cycle later
   typedef struct packed {
     logic [INDEX_W-1:0]   corr_from;
@@ -96,6 +101,8 @@ module fmg_stream_sched
     csum_t                p128_b;
     logic [PLATEAU_W-1:0] plateau_length;
     logic [HOLD_W-1:0]    below_count;
+    logic                 tracking;
+    logic [SUM_W-1:0]     track_r128;
   } stream_context_t;
 
   // What every slot carries down the pipeline
@@ -395,6 +402,7 @@ module fmg_stream_sched
   logic            [    SUM_W-1:0] best_r128_s23;
   csum_t                           p128_s23;
   logic                            above_s23;
+  logic                            loud_s23;
   logic                            at_predicted_end_s23;
   logic                            post_due_s23;
   logic                            plateau_over_s23;
@@ -422,6 +430,8 @@ module fmg_stream_sched
     p128_s23 <= corr_sched_out.p128;
     rms_exponent_s23 <= rms_exponent_of(context_read.best_r128);
     above_s23 <= token_result.kept && corr_sched_valid && corr_sched_out.above64;
+    loud_s23 <= ({corr_sched_out.r128, TRACK_POWER_SHIFT'(0)} >=
+                 {TRACK_POWER_SHIFT'(0), context_read.track_r128});
     at_predicted_end_s23 <= (token_result.index == context_read.predicted_end);
     post_due_s23 <= !post_distance_c[INDEX_W-1];
     plateau_over_s23 <= (context_read.plateau_length >= plateau_limit_c);
@@ -440,6 +450,7 @@ module fmg_stream_sched
   stream_context_t              context_fresh;
   stream_cfg_t                  cfg_snapshot;
   logic                         enter_search;
+  logic                         resume_search;
   logic                         fresh_context;
   logic                         post_job;
   logic                         count_false;
@@ -457,16 +468,27 @@ module fmg_stream_sched
     state_next = token_update.state;
     context_write = context_base;
     enter_search = 1'b0;
+    resume_search = 1'b0;
     post_job = 1'b0;
     count_false = 1'b0;
     count_stale = decision_seen_s23 && !(token_update.state == ST_JOB && decision_current_s23);
 
+    // The tracked frame ends while a new detection runs
+    if (done_current_s23) begin
+      context_write.tracking = 1'b0;
+    end
+
     unique case (token_update.state)
-      ST_SEARCH: begin
-        if (above_s23) begin
+      ST_SEARCH, ST_TRACK: begin
+        // A tracking stream keeps searching on its running sums, so that a
+        // real preamble can replace a false frame. A plateau start wins over
+        // the end of the tracked frame.
+        if (above_s23 && (token_update.state == ST_SEARCH || loud_s23)) begin
           state_next                   = ST_PLATEAU;
           context_write.plateau_length = PLATEAU_W'(1);
           context_write.below_count    = '0;
+        end else if (token_update.state == ST_TRACK && done_current_s23) begin
+          enter_search = 1'b1;
         end
       end
       ST_PLATEAU: begin
@@ -507,22 +529,32 @@ module fmg_stream_sched
         if (decision_seen_s23 && decision_current_s23) begin
           if (decision_found_s23) begin
             state_next = ST_TRACK;
+            context_write.tracking = 1'b1;
+            context_write.track_r128 = context_base.best_r128;
+          end else if (context_write.tracking) begin
+            state_next = ST_TRACK;
           end else begin
-            enter_search = 1'b1;
+            resume_search = 1'b1;
           end
-        end
-      end
-      ST_TRACK: begin
-        if (done_current_s23) begin
-          enter_search = 1'b1;
         end
       end
       default: begin
       end
     endcase
 
-    fresh_context = token_update.restarted || enter_search;
+    // After a false decision the sums run on, unless the prefix changes
+    if (resume_search && cfg_snapshot.cp_sel != context_base.cfg.cp_sel) begin
+      enter_search  = 1'b1;
+      resume_search = 1'b0;
+    end
+
+    fresh_context = token_update.restarted || enter_search || resume_search;
     fill_next     = fill_next_s23;
+    if (resume_search) begin
+      state_next              = ST_SEARCH;
+      context_write           = context_fresh;
+      context_write.corr_from = context_base.corr_from;
+    end
     if (enter_search) begin
       state_next              = ST_SEARCH;
       context_write           = context_fresh;

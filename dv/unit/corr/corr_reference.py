@@ -202,7 +202,7 @@ def stream_items(rng, events, slot, cp, level, snr_db, thr64, tone, random_state
             best = dict(index=0, a128=0, b128=0, p64=(0, 0), p128=(0, 0), r128=0)
         current = dict(index=n, a128=a128, b128=b128, p64=(p64_re, p64_im),
                        p128=(p128_re, p128_im), r128=r128)
-        if above64 and state == ST_SEARCH:
+        if above64 and state in (ST_SEARCH, ST_TRACK):
             best = current
             events["search"] += 1
         elif state == ST_PLATEAU:
@@ -219,11 +219,12 @@ def stream_items(rng, events, slot, cp, level, snr_db, thr64, tone, random_state
                          (2 * SUM_W, pack_csum(*best["p64"])),
                          (2 * SUM_W, pack_csum(*best["p128"])),
                          (SUM_W, best["r128"]),
-                         (2 * SUM_W, pack_csum(p128_re, p128_im))])
+                         (2 * SUM_W, pack_csum(p128_re, p128_im)),
+                         (SUM_W, r128)])
         sums_word = pack([(2 * SUM_W, pack_csum(p64_re, p64_im)), (SUM_W, r64),
                           (2 * SUM_W, pack_csum(p128_re, p128_im)), (SUM_W, r128)])
         mant_word = pack([(MANT_W, a64), (MANT_W, b64), (MANT_W, a128), (MANT_W, b128)])
-        items.append((in_word, f"{out_word:080x} {sums_word:060x} {mant_word:018x}", above64))
+        items.append((in_word, f"{out_word:090x} {sums_word:060x} {mant_word:018x}", above64))
         above_prev = above64
     return items
 

@@ -55,7 +55,7 @@ run_test history_n32_w16 tb_fmg_history "-GNUM_STREAMS=32 -GSAMPLE_W=16" $histor
 run_test history_n1_w16 tb_fmg_history "-GNUM_STREAMS=1 -GSAMPLE_W=16" $history_files
 
 run_test stream_sched_n8 tb_fmg_stream_sched "-GNUM_STREAMS=8 -GRUN_CYCLES=400000" $sched_files
-run_test stream_sched_n32 tb_fmg_stream_sched "-GNUM_STREAMS=32 -GRUN_CYCLES=150000" $sched_files
+run_test stream_sched_n32 tb_fmg_stream_sched "-GNUM_STREAMS=32 -GRUN_CYCLES=250000" $sched_files
 run_test stream_sched_n1 tb_fmg_stream_sched "-GNUM_STREAMS=1 -GRUN_CYCLES=1000000" $sched_files
 
 echo "front: $passed passed, $failed failed"

@@ -150,26 +150,30 @@ module tb_fmg_stream_sched
     logic [EPOCH_W-1:0] real_epoch;
   } event_plan_t;
 
-  event_plan_t          decision_plan    [NUM_SLOTS];
-  event_plan_t          done_plan        [NUM_SLOTS];
-  longint               enable_changed   [NUM_SLOTS];
-  longint               enable_back      [NUM_SLOTS];
+  event_plan_t          decision_plan       [NUM_SLOTS];
+  event_plan_t          done_plan           [NUM_SLOTS];
+  longint               enable_changed      [NUM_SLOTS];
+  longint               enable_back         [NUM_SLOTS];
 
   // Stream model
-  stream_state_e        m_state          [NUM_SLOTS];
-  logic          [ 3:0] m_epoch          [NUM_SLOTS];
-  longint               m_index          [NUM_SLOTS];
-  longint               m_corr_from      [NUM_SLOTS];
-  stream_cfg_t          m_cfg            [NUM_SLOTS];
-  int                   m_plateau        [NUM_SLOTS];
-  int                   m_below          [NUM_SLOTS];
-  longint               m_best_index     [NUM_SLOTS];
-  csum_t                m_best_p64       [NUM_SLOTS];
-  csum_t                m_best_p128      [NUM_SLOTS];
-  logic          [39:0] m_best_r128      [NUM_SLOTS];
-  longint               m_predicted_end  [NUM_SLOTS];
-  csum_t                m_p128_b         [NUM_SLOTS];
-  hist_entry_t          m_samples        [NUM_SLOTS] [longint];
+  stream_state_e        m_state             [NUM_SLOTS];
+  logic          [ 3:0] m_epoch             [NUM_SLOTS];
+  longint               m_index             [NUM_SLOTS];
+  longint               m_corr_from         [NUM_SLOTS];
+  stream_cfg_t          m_cfg               [NUM_SLOTS];
+  int                   m_plateau           [NUM_SLOTS];
+  int                   m_below             [NUM_SLOTS];
+  longint               m_best_index        [NUM_SLOTS];
+  csum_t                m_best_p64          [NUM_SLOTS];
+  csum_t                m_best_p128         [NUM_SLOTS];
+  logic          [39:0] m_best_r128         [NUM_SLOTS];
+  longint               m_predicted_end     [NUM_SLOTS];
+  csum_t                m_p128_b            [NUM_SLOTS];
+  hist_entry_t          m_samples           [NUM_SLOTS] [longint];
+  logic                 m_from_track        [NUM_SLOTS];
+  logic                 m_restarted         [NUM_SLOTS];
+  logic                 m_tracking          [NUM_SLOTS];
+  logic          [39:0] m_track_r128        [NUM_SLOTS];
 
   longint               cycle;
   longint               release_cycle;
@@ -189,6 +193,11 @@ module tb_fmg_stream_sched
   int unsigned          stat_captures;
   int unsigned          stat_cfg_changes;
   int unsigned          stat_masked;
+  int unsigned          stat_track_plateaus;
+  int unsigned          stat_replaced;
+  int unsigned          stat_recovered;
+  int unsigned          stat_quiet;
+  int unsigned          stat_back_to_track;
 
   function automatic port_record_t empty_record();
     port_record_t r;
@@ -215,6 +224,12 @@ module tb_fmg_stream_sched
     r.decision       = '0;
     r.done           = '0;
     return r;
+  endfunction
+
+  // Streams whose frames outlast the next plateau and get restarted inside
+  // them, so that a frame must be found while another is tracked
+  function automatic logic is_burst(int unsigned stream);
+    return NUM_STREAMS > 4 && (stream == 4 || stream == 6 || (stream >= 8 && stream % 8 == 0));
   endfunction
 
   function automatic void fail(string reason);
@@ -274,7 +289,7 @@ module tb_fmg_stream_sched
       standin_metric[s] = -1;
     end
     above = x.gate && raw_above(s, x.index);
-    if (x.state == ST_SEARCH && above) begin
+    if (x.state inside {ST_SEARCH, ST_TRACK} && above) begin
       standin_best[s]   = x.index;
       standin_metric[s] = metric_of(s, x.index);
     end else if (x.state == ST_PLATEAU && metric_of(s, x.index) > standin_metric[s]) begin
@@ -288,6 +303,7 @@ module tb_fmg_stream_sched
     out.best_p128  = sum_of(s, standin_best[s], 12);
     out.best_r128  = power_of(s, standin_best[s]);
     out.p128       = sum_of(s, x.index, 13);
+    out.r128       = power_of(s, x.index);
     return out;
   endfunction
 
@@ -314,6 +330,9 @@ module tb_fmg_stream_sched
   // Model of one stream's slot, checked against what the ports carried
   function automatic void enter_search(int unsigned s, longint from, longint slot_cycle);
     m_state[s]         = ST_SEARCH;
+    m_from_track[s]    = 1'b0;
+    m_tracking[s]      = 1'b0;
+    m_track_r128[s]    = '0;
     m_corr_from[s]     = from;
     m_cfg[s]           = cfg_record[(slot_cycle+CFG_AT)%RING][s];
     m_plateau[s]       = 0;
@@ -356,6 +375,7 @@ module tb_fmg_stream_sched
     logic          count_false;
     logic          count_stale;
     logic          enter;
+    logic          resume;
     cfo_request_t  job;
     hist_entry_t   entry;
 
@@ -390,6 +410,8 @@ module tb_fmg_stream_sched
     end
     if (restart) begin
       stat_restarts++;
+      m_restarted[s] = (m_state[s] == ST_TRACK);
+      m_tracking[s] = 1'b0;
       m_epoch[s] = m_epoch[s] + 1'b1;
       if (enable_now) begin
         enter_search(s, m_index[s], c0);
@@ -484,12 +506,28 @@ module tb_fmg_stream_sched
     count_false = 1'b0;
     enter       = 1'b0;
     count_stale = decision_seen && !(state_before == ST_JOB && decision.epoch == m_epoch[s]);
+    resume      = 1'b0;
+    if (done_seen && done.epoch == m_epoch[s]) begin
+      m_tracking[s] = 1'b0;
+    end
     case (state_before)
-      ST_SEARCH: begin
-        if (kept && above) begin
-          m_state[s]   = ST_PLATEAU;
+      ST_SEARCH, ST_TRACK: begin
+        if (kept && above && state_before == ST_TRACK &&
+            {at_result.result.r128, 4'b0} < {4'b0, m_track_r128[s]}) begin
+          stat_quiet++;
+        end
+        if (kept && above && (state_before == ST_SEARCH ||
+            {at_result.result.r128, 4'b0} >= {4'b0, m_track_r128[s]})) begin
+          m_state[s] = ST_PLATEAU;
           m_plateau[s] = 1;
-          m_below[s]   = 0;
+          m_below[s] = 0;
+          m_from_track[s] = (state_before == ST_TRACK);
+          if (state_before == ST_TRACK) begin
+            stat_track_plateaus++;
+          end
+        end else if (state_before == ST_TRACK && done_seen && done.epoch == m_epoch[s]) begin
+          enter = 1'b1;
+          stat_done++;
         end
       end
       ST_PLATEAU: begin
@@ -526,17 +564,25 @@ module tb_fmg_stream_sched
         if (decision_seen && !count_stale) begin
           if (decision.found) begin
             m_state[s] = ST_TRACK;
+            m_tracking[s] = 1'b1;
+            m_track_r128[s] = m_best_r128[s];
             stat_found++;
+            if (m_from_track[s]) begin
+              stat_replaced++;
+              if (m_restarted[s]) begin
+                stat_recovered++;
+                m_restarted[s] = 1'b0;
+              end
+            end
           end else begin
-            enter = 1'b1;
             stat_not_found++;
+            if (m_tracking[s]) begin
+              m_state[s] = ST_TRACK;
+              stat_back_to_track++;
+            end else begin
+              resume = 1'b1;
+            end
           end
-        end
-      end
-      ST_TRACK: begin
-        if (done_seen && done.epoch == m_epoch[s]) begin
-          enter = 1'b1;
-          stat_done++;
         end
       end
       default: begin
@@ -544,6 +590,13 @@ module tb_fmg_stream_sched
     endcase
     if (kept) begin
       m_index[s]++;
+    end
+    if (resume) begin
+      if (cfg_record[(c0+CFG_AT)%RING][s].cp_sel != m_cfg[s].cp_sel) begin
+        enter = 1'b1;
+      end else begin
+        enter_search(s, m_corr_from[s], c0);
+      end
     end
     if (enter) begin
       enter_search(s, m_index[s], c0);
@@ -601,6 +654,10 @@ module tb_fmg_stream_sched
       m_predicted_end[s] = 0;
       m_p128_b[s]        = '0;
       m_samples[s].delete();
+      m_from_track[s]   = 1'b0;
+      m_tracking[s]     = 1'b0;
+      m_track_r128[s]   = '0;
+      m_restarted[s]    = 1'b0;
       standin_best[s]   = 0;
       standin_metric[s] = -1;
       decision_plan[s]  = '{default: '0};
@@ -739,7 +796,12 @@ module tb_fmg_stream_sched
             done_plan[s].then_real = $urandom_range(0, 99) < 15;
             done_plan[s].epoch      = done_plan[s].then_real ? decision_plan[s].epoch - 4'd1 :
                 decision_plan[s].epoch;
+            // Frames of the burst stream outlast its next plateau, as a false
+            // frame from a burst's end does
             done_plan[s].due = cycle + 100 + $urandom_range(0, 2000);
+            if (is_burst(s)) begin
+              done_plan[s].due += 20000 + $urandom_range(0, 40000);
+            end
           end
         end
       end
@@ -763,10 +825,20 @@ module tb_fmg_stream_sched
     // Registers: restarts, enables and prefix changes while the others run
     regs_sched_restart = '0;
     if ($urandom_range(0, 2999) == 0) begin
-      regs_sched_restart[$urandom_range(0, NUM_SLOTS-1)] = 1'b1;
+      slot = $urandom_range(0, NUM_SLOTS - 1);
+      regs_sched_restart[slot] = !is_burst(slot);
     end
     if (cycle % RESTART_PERIOD == RESTART_PERIOD / 2) begin
       regs_sched_restart[restart_stream] = 1'b1;
+    end
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      if (is_burst(
+              s
+          ) && m_state[s] == ST_TRACK && !m_restarted[s] && $urandom_range(
+              0, 3999
+          ) == 0) begin
+        regs_sched_restart[s] = 1'b1;
+      end
     end
     for (int s = 0; s < NUM_STREAMS; s++) begin
       if (enable_back[s] == cycle) begin
@@ -776,7 +848,7 @@ module tb_fmg_stream_sched
     end
     if (cycle > 2000 && $urandom_range(0, 80000 / NUM_STREAMS) == 0) begin
       slot = $urandom_range(0, NUM_STREAMS - 1);
-      if (regs_all_enable[slot] && cycle - enable_changed[slot] > 200) begin
+      if (regs_all_enable[slot] && cycle - enable_changed[slot] > 200 && !is_burst(slot)) begin
         regs_all_enable[slot] = 1'b0;
         enable_changed[slot]  = cycle;
         enable_back[slot]     = cycle + 300 + $urandom_range(0, 3000);
@@ -813,49 +885,58 @@ module tb_fmg_stream_sched
 
   initial begin
     void'($urandom(SEED));
-    cycle            = 0;
-    checks           = 0;
-    restart_stream   = (NUM_STREAMS > 2) ? 2 : 0;
-    stat_jobs        = 0;
-    stat_found       = 0;
-    stat_not_found   = 0;
-    stat_done        = 0;
-    stat_false       = 0;
-    stat_stale       = 0;
-    stat_flushed     = 0;
-    stat_restarts    = 0;
-    stat_disables    = 0;
-    stat_captures    = 0;
-    stat_cfg_changes = 0;
-    stat_masked      = 0;
-    reset_left       = 0;
-    resets           = 0;
+    cycle               = 0;
+    checks              = 0;
+    restart_stream      = (NUM_STREAMS > 2) ? 2 : 0;
+    stat_jobs           = 0;
+    stat_found          = 0;
+    stat_not_found      = 0;
+    stat_done           = 0;
+    stat_false          = 0;
+    stat_stale          = 0;
+    stat_flushed        = 0;
+    stat_restarts       = 0;
+    stat_disables       = 0;
+    stat_captures       = 0;
+    stat_cfg_changes    = 0;
+    stat_masked         = 0;
+    stat_track_plateaus = 0;
+    stat_replaced       = 0;
+    stat_recovered      = 0;
+    stat_quiet          = 0;
+    stat_back_to_track  = 0;
+    reset_left          = 0;
+    resets              = 0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      regs_all_cfg[s]    = random_cfg();
-      m_state[s]         = ST_IDLE;
-      m_epoch[s]         = '0;
-      m_index[s]         = 0;
-      m_corr_from[s]     = 0;
-      m_cfg[s]           = '0;
-      m_plateau[s]       = 0;
-      m_below[s]         = 0;
-      m_best_index[s]    = 0;
-      m_best_p64[s]      = '0;
-      m_best_p128[s]     = '0;
-      m_best_r128[s]     = '0;
+      regs_all_cfg[s] = random_cfg();
+      m_state[s] = ST_IDLE;
+      m_epoch[s] = '0;
+      m_index[s] = 0;
+      m_corr_from[s] = 0;
+      m_cfg[s] = '0;
+      m_plateau[s] = 0;
+      m_below[s] = 0;
+      m_best_index[s] = 0;
+      m_best_p64[s] = '0;
+      m_best_p128[s] = '0;
+      m_best_r128[s] = '0;
       m_predicted_end[s] = 0;
-      m_p128_b[s]        = '0;
-      standin_best[s]    = 0;
-      standin_metric[s]  = -1;
-      time_next[s]       = 64'hffff_ffff_ffff_f000 + 64'(s) * 64'h100;
-      sample_percent[s]  = (s == 1) ? 100 : (s == 5) ? 60 : 90;
-      plateau_period[s]  = 700 + $urandom_range(0, 800);
-      plateau_offset[s]  = $urandom_range(0, 1000);
-      plateau_length[s]  = (s == 3) ? 420 : 30 + $urandom_range(0, 150);
-      decision_plan[s]   = '{default: '0};
-      done_plan[s]       = '{default: '0};
-      enable_changed[s]  = 0;
-      enable_back[s]     = -1;
+      m_p128_b[s] = '0;
+      m_from_track[s] = 1'b0;
+      m_restarted[s] = 1'b0;
+      m_tracking[s] = 1'b0;
+      m_track_r128[s] = '0;
+      standin_best[s] = 0;
+      standin_metric[s] = -1;
+      time_next[s] = 64'hffff_ffff_ffff_f000 + 64'(s) * 64'h100;
+      sample_percent[s] = (s == 1) ? 100 : (s == 5) ? 60 : 90;
+      plateau_period[s] = is_burst(s) ? 600 + $urandom_range(0, 100) : 700 + $urandom_range(0, 800);
+      plateau_offset[s] = $urandom_range(0, 1000);
+      plateau_length[s] = (s == 3) ? 420 : 30 + $urandom_range(0, 150);
+      decision_plan[s] = '{default: '0};
+      done_plan[s] = '{default: '0};
+      enable_changed[s] = 0;
+      enable_back[s] = -1;
       for (int c = 0; c < HIST_COLS; c++) begin
         history_memory[s][c] = '0;
       end
@@ -901,14 +982,23 @@ module tb_fmg_stream_sched
 
     $display("jobs %0d found %0d not found %0d done %0d false %0d stale %0d flushed %0d", stat_jobs,
              stat_found, stat_not_found, stat_done, stat_false, stat_stale, stat_flushed);
+    $display(
+        "plateaus while tracking %0d (%0d too quiet), frames replaced %0d, after a restart %0d",
+        stat_track_plateaus, stat_quiet, stat_replaced, stat_recovered);
+    $display("false decisions back to tracking %0d", stat_back_to_track);
     $display("restarts %0d disables %0d captures %0d prefix changes %0d masked %0d, %0d checks",
              stat_restarts, stat_disables, stat_captures, stat_cfg_changes, stat_masked, checks);
-    check(stat_jobs > 5 && stat_found > 2 && stat_not_found > 0 && stat_done > 2,
-          "too few frames");
+    check(stat_jobs > 5 && stat_found > 2 && stat_not_found > 0 && stat_done > 2, "too few frames");
     check(stat_false > 0 || NUM_STREAMS <= 3, "no false detection");
     check(stat_stale > 0 && stat_flushed > 0 && stat_disables > 0, "no stale or disabled case");
     check(stat_captures > 0 && stat_masked > 0, "no capture or masked tap");
     check(resets == 1, "reset in traffic not reached");
+    if (NUM_STREAMS > 4) begin
+      check(stat_track_plateaus > 2 && stat_replaced > 0, "no frame found while tracking");
+      check(stat_recovered > 0, "no frame found after a restart inside a frame");
+      check(stat_quiet > 0 && stat_back_to_track > 0,
+            "no quiet plateau or false decision in a frame");
+    end
     $display("PASS: %s", test_name);
     exit(0);
   end
