@@ -2,7 +2,7 @@
 module fmg_cfo_checker
   import fmg_pkg::*;
 #(
-    parameter int unsigned LATENCY = 27
+    parameter int unsigned LATENCY = 30
 ) (
     input logic    clk,
     input logic    rst_n,
@@ -74,7 +74,9 @@ module fmg_cfo_checker
 
   // Every stream has at most one job posted, so the queue never overflows
   property p_queue_room;
-    @(posedge clk) disable iff (!rst_n) queue_push |-> queue_count < ($clog2(NUM_SLOTS) + 1)'(NUM_SLOTS);
+    @(posedge clk) disable iff (!rst_n) queue_push |-> queue_count < ($clog2(
+        NUM_SLOTS
+    ) + 1)'(NUM_SLOTS);
   endproperty
 
   a_queue_room :

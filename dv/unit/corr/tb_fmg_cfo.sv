@@ -3,7 +3,7 @@ module tb_fmg_cfo;
   import fmg_pkg::*;
 
   // Core latency plus two cycles through the request queue
-  localparam int unsigned CFO_LATENCY = 27 + 2;
+  localparam int unsigned CFO_LATENCY = 30 + 2;
   localparam int unsigned NUM_RANDOM = 400;
   localparam int unsigned WATCHDOG = 100000;
   localparam real PI = 3.14159265358979323846;
@@ -22,7 +22,7 @@ module tb_fmg_cfo;
     int unsigned due;
   } expect_t;
 
-  expect_t     pending [$];
+  expect_t     pending  [$];
   int unsigned cycle;
   int unsigned last_due;
   bit          burst;
@@ -74,7 +74,8 @@ module tb_fmg_cfo;
     return real'(longint'(value.im));
   endfunction
 
-  // Float estimate from the integer sums, ties of the lag choice to k = 0
+  // Float estimate from the integer sums, ties of the lag choice to k = 0,
+  // then the lag-64 estimate weighted in by 1/8
   function automatic int float_cfo(cfo_request_t request);
     real e64;
     real e128;
@@ -106,7 +107,8 @@ module tb_fmg_cfo;
         estimate = candidate;
       end
     end
-    rounded = round_real(estimate * 8192.0);
+    estimate = estimate + (e64 - estimate) / 8.0;
+    rounded  = round_real(estimate * 8192.0);
     if (rounded > 32767) rounded = 32767;
     if (rounded < -32768) rounded = -32768;
     return int'(rounded);
