@@ -320,6 +320,31 @@ stream, the lower stream on a tie). A window whose first sample has been
 overwritten is dropped, counted in ``EVICTED``, and the stream goes on with
 its next window.
 
+Every window of a frame is scaled by a power of two before the FFT, so that
+a weak stream keeps the same precision through the FFT, the channel
+estimate and the equalizer as a strong one. The shift comes from the level
+exponent ``x`` of the frame's decision (the one defined under fine timing,
+which follows the stream's RMS at the first peak):
+
+.. code-block:: text
+
+   g = min(10, max(0, -2 - x))
+   v = sat16(r 2^g)           each component of the history sample r, before derotation
+
+``sat16`` clamps to -32768 to 32767 LSB of s2.13. A left shift drops no bit,
+so there is no rounding. A stream at RMS 0.25 or above (``x >= -2``) is left
+as it is, and one 24 dB below that (``x = -6``) is scaled by 16. The
+section-B window and every symbol window of the frame use the same ``g``,
+and a BUILD window is never scaled. After scaling a stream's RMS lies
+between about 0.2 and 0.5, depending on the prefix, which leaves more than
+20 dB between the RMS and the input range of 4 for OFDM peaks and for a
+level that rises during the frame. A frame whose level rises further than
+that saturates.
+
+Because ``Y`` and ``H`` carry the same factor, ``Y / H``, ``rel``, ``phi``
+and ``delta`` do not depend on ``g``, and no record field shows it. The
+model leaves the gain out, and the bounds under accuracy apply as they are.
+
 FFT
 ~~~
 
