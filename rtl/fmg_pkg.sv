@@ -48,6 +48,7 @@ package fmg_pkg;
   localparam int unsigned FFT_OUT_W = 18;
   localparam int unsigned FFT_OUT_FRAC_W = 13;
   localparam int unsigned REL_W = 16;
+  localparam int unsigned WINDOW_GAIN_W = 4;
 
   // Output stream
   localparam int unsigned OUT_DATA_W = 128;

@@ -61,73 +61,80 @@ module fmg_win_reader
   localparam int unsigned FFT_FLIGHT = 544;
   localparam int unsigned FLIGHT_W = 10;
 
+  // Window gain: a stream below level exponent GAIN_EXPONENT is raised to it
+  localparam int GAIN_EXPONENT = -2;
+  localparam int unsigned GAIN_MAX = 10;
+
   localparam logic signed [SPAN_W-1:0] READY_LEAD = SPAN_W'(FFT_N);
   localparam logic signed [SPAN_W-1:0] EVICT_LEAD = SPAN_W'(HIST_SPAN);
 
   // Per-stream window lists
-  logic        [NUM_SLOTS-1:0]                    active_q;
-  logic        [NUM_SLOTS-1:0][      EPOCH_W-1:0] epoch_q;
-  logic        [NUM_SLOTS-1:0][       SPAN_W-1:0] start_q;
-  logic        [NUM_SLOTS-1:0][       SPAN_W-1:0] origin_q;
-  logic        [NUM_SLOTS-1:0][       SPAN_W-1:0] written_q;
-  logic        [NUM_SLOTS-1:0][     REMAIN_W-1:0] remaining_q;
-  logic        [NUM_SLOTS-1:0]                    preamble_q;
-  logic        [NUM_SLOTS-1:0]                    header_q;
-  logic        [NUM_SLOTS-1:0][    SYMBOLS_W-1:0] symbol_q;
-  logic        [NUM_SLOTS-1:0][       STEP_W-1:0] step_q;
-  logic        [NUM_SLOTS-1:0][        CFO_W-1:0] cfo_q;
-  logic        [NUM_SLOTS-1:0][FRAME_COUNT_W-1:0] frame_q;
+  logic        [    NUM_SLOTS-1:0]                    active_q;
+  logic        [    NUM_SLOTS-1:0][      EPOCH_W-1:0] epoch_q;
+  logic        [    NUM_SLOTS-1:0][       SPAN_W-1:0] start_q;
+  logic        [    NUM_SLOTS-1:0][       SPAN_W-1:0] origin_q;
+  logic        [    NUM_SLOTS-1:0][       SPAN_W-1:0] written_q;
+  logic        [    NUM_SLOTS-1:0][     REMAIN_W-1:0] remaining_q;
+  logic        [    NUM_SLOTS-1:0]                    preamble_q;
+  logic        [    NUM_SLOTS-1:0]                    header_q;
+  logic        [    NUM_SLOTS-1:0][    SYMBOLS_W-1:0] symbol_q;
+  logic        [    NUM_SLOTS-1:0][       STEP_W-1:0] step_q;
+  logic        [    NUM_SLOTS-1:0][        CFO_W-1:0] cfo_q;
+  logic        [    NUM_SLOTS-1:0][FRAME_COUNT_W-1:0] frame_q;
+  logic        [    NUM_SLOTS-1:0][WINDOW_GAIN_W-1:0] gain_q;
 
-  logic        [NUM_SLOTS-1:0]                    stale;
-  logic        [NUM_SLOTS-1:0]                    eligible;
-  logic signed [NUM_SLOTS-1:0][       SPAN_W-1:0] lead;
+  logic        [    NUM_SLOTS-1:0]                    stale;
+  logic        [    NUM_SLOTS-1:0]                    eligible;
+  logic signed [    NUM_SLOTS-1:0][       SPAN_W-1:0] lead;
 
   // Events
-  logic                                           decision_take;
-  logic                                           slip_live;
-  logic                                           slip_take;
-  logic                                           slip_stale;
-  logic                                           header_take;
-  logic        [ STREAM_W-1:0]                    slip_stream;
-  logic        [ STREAM_W-1:0]                    header_stream;
+  logic                                               decision_take;
+  logic                                               slip_live;
+  logic                                               slip_take;
+  logic                                               slip_stale;
+  logic                                               header_take;
+  logic        [     STREAM_W-1:0]                    slip_stream;
+  logic        [     STREAM_W-1:0]                    header_stream;
+  logic signed [              6:0]                    decision_shortfall;
+  logic        [WINDOW_GAIN_W-1:0]                    decision_gain;
 
   // Selection tree
-  logic        [NUM_SLOTS-1:0]                    key_ready_q1;
-  logic signed [NUM_SLOTS-1:0][       SPAN_W-1:0] key_lead_q1;
-  logic                                           select_valid;
-  logic        [ STREAM_W-1:0]                    select_stream;
+  logic        [    NUM_SLOTS-1:0]                    key_ready_q1;
+  logic signed [    NUM_SLOTS-1:0][       SPAN_W-1:0] key_lead_q1;
+  logic                                               select_valid;
+  logic        [     STREAM_W-1:0]                    select_stream;
 
   // Launch
-  logic        [HOLDOFF_W-1:0]                    holdoff_q;
-  logic                                           build_pending_q;
-  logic                                           build_launch;
-  logic        [ STREAM_W-1:0]                    launch_stream;
-  logic signed [   SPAN_W-1:0]                    launch_lead;
-  logic                                           launch_eligible;
-  logic                                           launch_evict;
-  logic                                           launch_take;
-  logic                                           launch_window;
-  logic                                           launch_last;
-  logic        [   SPAN_W-1:0]                    launch_next_start;
-  logic                                           launch_slip_same;
+  logic        [    HOLDOFF_W-1:0]                    holdoff_q;
+  logic                                               build_pending_q;
+  logic                                               build_launch;
+  logic        [     STREAM_W-1:0]                    launch_stream;
+  logic signed [       SPAN_W-1:0]                    launch_lead;
+  logic                                               launch_eligible;
+  logic                                               launch_evict;
+  logic                                               launch_take;
+  logic                                               launch_window;
+  logic                                               launch_last;
+  logic        [       SPAN_W-1:0]                    launch_next_start;
+  logic                                               launch_slip_same;
 
-  logic                                           buffer_launch_valid;
-  fft_tag_t                                       buffer_launch_tag;
-  logic                                           buffer_launch_ready;
-  logic                                           fill_done;
-  logic                                           fill_evicted;
-  logic                                           fill_last;
-  logic        [ STREAM_W-1:0]                    fill_stream;
-  logic        [  EPOCH_W-1:0]                    fill_epoch;
-  logic                                           discard_valid;
-  logic        [ STREAM_W-1:0]                    discard_stream;
-  logic                                           discard_ready;
-  logic                                           buffer_busy;
+  logic                                               buffer_launch_valid;
+  fft_tag_t                                           buffer_launch_tag;
+  logic                                               buffer_launch_ready;
+  logic                                               fill_done;
+  logic                                               fill_evicted;
+  logic                                               fill_last;
+  logic        [     STREAM_W-1:0]                    fill_stream;
+  logic        [      EPOCH_W-1:0]                    fill_epoch;
+  logic                                               discard_valid;
+  logic        [     STREAM_W-1:0]                    discard_stream;
+  logic                                               discard_ready;
+  logic                                               buffer_busy;
 
-  logic        [ FLIGHT_W-1:0]                    flight_q;
-  logic                                           scan_valid;
-  logic        [ STREAM_W-1:0]                    scan_stream;
-  logic                                           scan_take;
+  logic        [     FLIGHT_W-1:0]                    flight_q;
+  logic                                               scan_valid;
+  logic        [     STREAM_W-1:0]                    scan_stream;
+  logic                                               scan_take;
 
   // Incoming events
   assign decision_take = ft_win_decision_valid && ft_win_decision.found &&
@@ -138,6 +145,10 @@ module fmg_win_reader
   assign slip_take   = chan_win_slip_valid && slip_live && active_q[slip_stream] &&
       epoch_q[slip_stream] == chan_win_slip.epoch;
   assign slip_stale = chan_win_slip_valid && !slip_live;
+
+  assign decision_shortfall = 7'(GAIN_EXPONENT) - 7'(ft_win_decision.rms_exponent);
+  assign decision_gain = decision_shortfall < 0 ? '0 :
+      decision_shortfall > 7'(GAIN_MAX) ? WINDOW_GAIN_W'(GAIN_MAX) : WINDOW_GAIN_W'(decision_shortfall);
 
   assign header_stream = out_win_header_sent.stream;
   assign header_take   = out_win_header_sent.valid && active_q[header_stream] &&
@@ -270,6 +281,7 @@ module fmg_win_reader
           step_q[s]      <= '0;
           cfo_q[s]       <= '0;
           frame_q[s]     <= '0;
+          gain_q[s]      <= '0;
         end else if (decision_here) begin
           active_q[s]    <= 1'b1;
           epoch_q[s]     <= ft_win_decision.epoch;
@@ -282,6 +294,7 @@ module fmg_win_reader
           step_q[s]      <= STEP_W'(FFT_N) + STEP_W'(cp_length(ft_win_decision.cp_sel));
           cfo_q[s]       <= ft_win_decision.cfo;
           frame_q[s]     <= ft_win_decision.frame_count;
+          gain_q[s]      <= decision_gain;
         end else begin
           if (launch_here) begin
             start_q[s]     <= launch_next_start;
@@ -317,6 +330,7 @@ module fmg_win_reader
       assign step_q[s]      = '0;
       assign cfo_q[s]       = '0;
       assign frame_q[s]     = '0;
+      assign gain_q[s]      = '0;
     end
   end
 
@@ -328,6 +342,7 @@ module fmg_win_reader
       .launch_tag     (buffer_launch_tag),
       .launch_start   (start_q[launch_stream]),
       .launch_offset  (start_q[launch_stream] - origin_q[launch_stream]),
+      .launch_gain    (build_launch ? '0 : gain_q[launch_stream]),
       .launch_last    (launch_last && !build_launch),
       .launch_ready   (buffer_launch_ready),
       .fill_done      (fill_done),

@@ -3,9 +3,10 @@
 // A launched window is read into one of two banks, a history column per
 // access for a stream window or a table bin per cycle for a build, and is
 // stored in the FFT's column order. A full bank is then streamed to the FFT
-// through the NCO lane, 256 samples back to back, while the other bank
-// fills. A window that lost a sample to the history's write-back while it was
-// read, or whose stream has moved to a new epoch, never reaches the FFT.
+// through the window gain and the NCO lane, 256 samples back to back, while
+// the other bank fills. A window that lost a sample to the history's
+// write-back while it was read, or whose stream has moved to a new epoch,
+// never reaches the FFT.
 module fmg_win_reader_buffer
   import fmg_pkg::*;
 (
@@ -15,12 +16,13 @@ module fmg_win_reader_buffer
     input logic [NUM_SLOTS-1:0][EPOCH_W-1:0] sched_all_epoch,
 
     // Launch from the scheduler half
-    input  logic            launch_valid,
-    input  fft_tag_t        launch_tag,
-    input  logic     [15:0] launch_start,
-    input  logic     [15:0] launch_offset,
-    input  logic            launch_last,
-    output logic            launch_ready,
+    input  logic                         launch_valid,
+    input  fft_tag_t                     launch_tag,
+    input  logic     [             15:0] launch_start,
+    input  logic     [             15:0] launch_offset,
+    input  logic     [WINDOW_GAIN_W-1:0] launch_gain,
+    input  logic                         launch_last,
+    output logic                         launch_ready,
 
     // Fill result and stale discards
     output logic                fill_done,
@@ -57,6 +59,9 @@ module fmg_win_reader_buffer
   localparam int unsigned COUNT_W = WORD_ADDR_W + 1;
   localparam int unsigned SPAN_W = 16;
   localparam logic [BIN_W-1:0] LAST_POSITION = BIN_W'(FFT_N - 1);
+  localparam int unsigned SCALED_W = SAMPLE_W_MAX + (1 << WINDOW_GAIN_W) - 1;
+  localparam logic signed [SAMPLE_W_MAX-1:0] SAMPLE_MAX = {1'b0, {(SAMPLE_W_MAX - 1) {1'b1}}};
+  localparam logic signed [SAMPLE_W_MAX-1:0] SAMPLE_MIN = {1'b1, {(SAMPLE_W_MAX - 1) {1'b0}}};
 
   typedef enum logic [1:0] {
     BANK_EMPTY   = 2'd0,
@@ -73,78 +78,95 @@ module fmg_win_reader_buffer
   } fill_state_e;
 
   typedef struct packed {
-    fft_tag_t          tag;
-    logic [SPAN_W-1:0] offset;
-    logic              last;
-    logic              evicted;
+    fft_tag_t                 tag;
+    logic [SPAN_W-1:0]        offset;
+    logic [WINDOW_GAIN_W-1:0] gain;
+    logic                     last;
+    logic                     evicted;
   } bank_info_t;
 
   typedef cplx16_t [3:0] word_t;
 
-  bank_state_e                    bank_state_q       [NUM_BANKS];
-  bank_info_t                     bank_info_q        [NUM_BANKS];
-  logic                           fill_bank_q;
-  logic                           feed_bank_q;
+  bank_state_e                     bank_state_q       [NUM_BANKS];
+  bank_info_t                      bank_info_q        [NUM_BANKS];
+  logic                            fill_bank_q;
+  logic                            feed_bank_q;
 
-  fill_state_e                    fill_state_q;
-  logic        [     COUNT_W-1:0] request_count_q;
-  logic        [     COUNT_W-1:0] response_count_q;
-  logic        [  HIST_COL_W-1:0] request_column_q;
-  logic        [      SPAN_W-1:0] response_target_q;
-  logic        [       BIN_W-1:0] table_position_q;
-  logic                           table_valid_q1;
-  logic        [       BIN_W-1:0] table_position_q1;
-  cplx16_t                        table_word_q       [        3];
+  fill_state_e                     fill_state_q;
+  logic        [      COUNT_W-1:0] request_count_q;
+  logic        [      COUNT_W-1:0] response_count_q;
+  logic        [   HIST_COL_W-1:0] request_column_q;
+  logic        [       SPAN_W-1:0] response_target_q;
+  logic        [        BIN_W-1:0] table_position_q;
+  logic                            table_valid_q1;
+  logic        [        BIN_W-1:0] table_position_q1;
+  cplx16_t                         table_word_q       [        3];
 
-  logic        [      SPAN_W-1:0] distance;
-  logic        [HIST_DEPTH_W-1:0] newest_entry;
-  logic                           response_evicted;
-  word_t                          response_word;
-  logic                           word_write_q1;
-  logic        [ WORD_ADDR_W-1:0] word_address_q1;
-  word_t                          word_data_q1;
-  logic                           first_response_q1;
-  logic        [   TIME_LO_W-1:0] first_time_lo_q1;
-  logic        [      TIME_W-1:0] latest_time_q1;
-  logic                           time_step_q2;
-  logic        [   TIME_LO_W-1:0] time_back_q2;
-  logic        [      TIME_W-1:0] latest_time_q2;
-  logic                           time_step_q3;
-  logic        [            32:0] time_low_q3;
-  logic        [            31:0] latest_high_q3;
-  logic                           table_write;
-  logic        [ WORD_ADDR_W-1:0] table_word_address;
-  word_t                          table_word;
+  logic        [       SPAN_W-1:0] distance;
+  logic        [ HIST_DEPTH_W-1:0] newest_entry;
+  logic                            response_evicted;
+  word_t                           response_word;
+  logic                            word_write_q1;
+  logic        [  WORD_ADDR_W-1:0] word_address_q1;
+  word_t                           word_data_q1;
+  logic                            first_response_q1;
+  logic        [    TIME_LO_W-1:0] first_time_lo_q1;
+  logic        [       TIME_W-1:0] latest_time_q1;
+  logic                            time_step_q2;
+  logic        [    TIME_LO_W-1:0] time_back_q2;
+  logic        [       TIME_W-1:0] latest_time_q2;
+  logic                            time_step_q3;
+  logic        [             32:0] time_low_q3;
+  logic        [             31:0] latest_high_q3;
+  logic                            table_write;
+  logic        [  WORD_ADDR_W-1:0] table_word_address;
+  word_t                           table_word;
 
-  logic                           feed_active_q;
-  logic        [       BIN_W-1:0] feed_position_q;
-  logic                           feed_start;
-  logic                           feed_discard;
-  logic                           feed_stale;
-  fft_tag_t                       feed_tag;
-  logic        [     PHASE_W-1:0] feed_increment_q;
-  logic        [      SPAN_W-1:0] feed_offset_q;
-  logic                           feed_valid_q1;
-  logic                           feed_first_q1;
-  logic        [       BIN_W-1:0] feed_position_q1;
-  logic                           feed_bank_q1;
-  cplx16_t                        feed_sample;
-  logic                           lane_valid_q2;
-  logic                           lane_first_q2;
-  cplx16_t                        lane_sample_q2;
-  logic        [      SPAN_W-1:0] lane_offset_q2;
-  logic        [     PHASE_W-1:0] lane_increment_q2;
-  logic        [ NCO_LATENCY-1:0] lane_first_q;
-  logic        [ NCO_LATENCY-1:0] lane_busy_q;
-  logic                           lane_valid;
+  logic                            feed_active_q;
+  logic        [        BIN_W-1:0] feed_position_q;
+  logic                            feed_start;
+  logic                            feed_discard;
+  logic                            feed_stale;
+  fft_tag_t                        feed_tag;
+  logic        [      PHASE_W-1:0] feed_increment_q;
+  logic        [       SPAN_W-1:0] feed_offset_q;
+  logic        [WINDOW_GAIN_W-1:0] feed_gain_q;
+  logic                            feed_valid_q1;
+  logic                            feed_first_q1;
+  logic        [        BIN_W-1:0] feed_position_q1;
+  logic                            feed_bank_q1;
+  cplx16_t                         feed_sample;
+  logic                            lane_valid_q2;
+  logic                            lane_first_q2;
+  cplx16_t                         lane_sample_q2;
+  logic        [       SPAN_W-1:0] lane_offset_q2;
+  logic        [      PHASE_W-1:0] lane_increment_q2;
+  logic        [WINDOW_GAIN_W-1:0] lane_gain_q2;
+  logic                            lane_valid_q3;
+  logic                            lane_first_q3;
+  cplx16_t                         lane_sample_q3;
+  logic        [       SPAN_W-1:0] lane_offset_q3;
+  logic        [      PHASE_W-1:0] lane_increment_q3;
+  logic        [  NCO_LATENCY-1:0] lane_first_q;
+  logic        [  NCO_LATENCY-1:0] lane_busy_q;
+  logic                            lane_valid;
 
-  word_t                          bank_read_data     [NUM_BANKS];
-  logic        [   NUM_BANKS-1:0] bank_enable;
-  logic        [   NUM_BANKS-1:0] bank_write;
-  logic        [ WORD_ADDR_W-1:0] bank_address       [NUM_BANKS];
-  word_t                          bank_write_data;
-  logic        [ WORD_ADDR_W-1:0] bank_write_address;
-  logic                           any_write;
+  word_t                           bank_read_data     [NUM_BANKS];
+  logic        [    NUM_BANKS-1:0] bank_enable;
+  logic        [    NUM_BANKS-1:0] bank_write;
+  logic        [  WORD_ADDR_W-1:0] bank_address       [NUM_BANKS];
+  word_t                           bank_write_data;
+  logic        [  WORD_ADDR_W-1:0] bank_write_address;
+  logic                            any_write;
+
+  function automatic logic signed [SAMPLE_W_MAX-1:0] scaled(logic signed [SAMPLE_W_MAX-1:0] value,
+                                                            logic [WINDOW_GAIN_W-1:0] gain);
+    logic signed [SCALED_W-1:0] wide;
+    wide = SCALED_W'(value) <<< gain;
+    if (wide > SCALED_W'(SAMPLE_MAX)) return SAMPLE_MAX;
+    if (wide < SCALED_W'(SAMPLE_MIN)) return SAMPLE_MIN;
+    return wide[SAMPLE_W_MAX-1:0];
+  endfunction
 
   // Launch
   assign launch_ready        = fill_state_q == FILL_IDLE && bank_state_q[fill_bank_q] == BANK_EMPTY;
@@ -317,6 +339,7 @@ module fmg_win_reader_buffer
         if (fill_here && fill_state_q == FILL_IDLE && launch_valid && launch_ready) begin
           bank_info_q[b].tag     <= launch_tag;
           bank_info_q[b].offset  <= launch_offset;
+          bank_info_q[b].gain    <= launch_gain;
           bank_info_q[b].last    <= launch_last;
           bank_info_q[b].evicted <= 1'b0;
         end
@@ -348,14 +371,17 @@ module fmg_win_reader_buffer
       lane_busy_q      <= '0;
       feed_increment_q <= '0;
       feed_offset_q    <= '0;
+      feed_gain_q      <= '0;
+      lane_valid_q3    <= 1'b0;
+      lane_first_q3    <= 1'b0;
       win_fft_inverse  <= 1'b0;
     end else begin
       if (feed_start) begin
         feed_active_q    <= 1'b1;
         feed_position_q  <= '0;
-        feed_increment_q <= feed_tag.kind == WIN_BUILD ? '0 :
-            PHASE_W'(feed_tag.cfo) <<< 3;
+        feed_increment_q <= feed_tag.kind == WIN_BUILD ? '0 : PHASE_W'(feed_tag.cfo) <<< 3;
         feed_offset_q    <= bank_info_q[feed_bank_q].offset;
+        feed_gain_q      <= bank_info_q[feed_bank_q].gain;
         win_fft_inverse  <= feed_tag.kind == WIN_BUILD;
       end else if (feed_active_q) begin
         feed_position_q <= feed_position_q + 1'b1;
@@ -372,8 +398,10 @@ module fmg_win_reader_buffer
       feed_bank_q1     <= feed_bank_q;
       lane_valid_q2    <= feed_valid_q1;
       lane_first_q2    <= feed_first_q1;
-      lane_first_q     <= {lane_first_q[NCO_LATENCY-2:0], lane_first_q2};
-      lane_busy_q      <= {lane_busy_q[NCO_LATENCY-2:0], lane_valid_q2};
+      lane_valid_q3    <= lane_valid_q2;
+      lane_first_q3    <= lane_first_q2;
+      lane_first_q     <= {lane_first_q[NCO_LATENCY-2:0], lane_first_q3};
+      lane_busy_q      <= {lane_busy_q[NCO_LATENCY-2:0], lane_valid_q3};
     end
   end
 
@@ -391,16 +419,27 @@ module fmg_win_reader_buffer
       lane_sample_q2 <= feed_sample;
       lane_offset_q2 <= feed_offset_q + SPAN_W'({feed_position_q1[1:0], feed_position_q1[BIN_W-1:2]});
       lane_increment_q2 <= feed_increment_q;
+      lane_gain_q2 <= feed_gain_q;
+    end
+  end
+
+  // Window gain
+  always_ff @(posedge clk) begin
+    if (lane_valid_q2) begin
+      lane_sample_q3.re <= scaled(lane_sample_q2.re, lane_gain_q2);
+      lane_sample_q3.im <= scaled(lane_sample_q2.im, lane_gain_q2);
+      lane_offset_q3    <= lane_offset_q2;
+      lane_increment_q3 <= lane_increment_q2;
     end
   end
 
   fmg_nco_lane u_lane (
       .clk         (clk),
       .rst_n       (rst_n),
-      .in_valid    (lane_valid_q2),
-      .in_sample   (lane_sample_q2),
-      .in_increment(lane_increment_q2),
-      .in_offset   (lane_offset_q2),
+      .in_valid    (lane_valid_q3),
+      .in_sample   (lane_sample_q3),
+      .in_increment(lane_increment_q3),
+      .in_offset   (lane_offset_q3),
       .out_valid   (lane_valid),
       .out_sample  (win_fft_sample)
   );
@@ -435,7 +474,8 @@ module fmg_win_reader_buffer
   end
 
   assign busy = fill_state_q != FILL_IDLE || bank_state_q[0] != BANK_EMPTY ||
-      bank_state_q[1] != BANK_EMPTY || feed_valid_q1 || lane_valid_q2 || lane_busy_q != '0 ||
+      bank_state_q[1] != BANK_EMPTY || feed_valid_q1 || lane_valid_q2 || lane_valid_q3 ||
+      lane_busy_q != '0 ||
       fill_done;
 
 endmodule

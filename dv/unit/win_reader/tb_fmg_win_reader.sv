@@ -183,7 +183,25 @@ module tb_fmg_win_reader;
     int epoch;
     int cfo;
     int frame;
+    int gain;
   } window_t;
+
+  // Level exponent sent with each stream's next decision
+  int exponent[STREAMS];
+
+  function automatic int gain_of(int x);
+    int g;
+    g = -2 - x;
+    if (g < 0) g = 0;
+    if (g > 10) g = 10;
+    return g;
+  endfunction
+
+  function automatic int clamp16(longint v);
+    if (v > 32767) return 32767;
+    if (v < -32768) return -32768;
+    return int'(v);
+  endfunction
 
   window_t expected[STREAMS][$];
   window_t build_expected[$];
@@ -194,6 +212,8 @@ module tb_fmg_win_reader;
   int count_slips = 0;
   int fed_windows[STREAMS];
   int fed_order[$];
+  int saturated_samples = 0;
+  int scaled_windows[11];
 
   // FFT input checks
   int position = -1;
@@ -250,6 +270,7 @@ module tb_fmg_win_reader;
                  ));
           end
           fed_windows[current_stream]++;
+          scaled_windows[current.gain]++;
           fed_order.push_back(current_stream);
         end
       end
@@ -261,6 +282,8 @@ module tb_fmg_win_reader;
         real angle;
         real want_re;
         real want_im;
+        int scaled_re;
+        int scaled_im;
         if (position < 0) fail("valid outside a window");
         n = (position >> 2) + 64 * (position & 3);
         if (current.kind == WIN_BUILD) begin
@@ -270,10 +293,23 @@ module tb_fmg_win_reader;
           source = sample_of(current_stream, current.start + n);
           angle  = -2.0 * PI * real'(current.cfo) / 8192.0 * real'(current.offset + n) / 256.0;
         end
-        want_re = real'(source.re) * $cos(angle) - real'(source.im) * $sin(angle);
-        want_im = real'(source.re) * $sin(angle) + real'(source.im) * $cos(angle);
-        got_re  = win_fft_sample.re;
-        got_im  = win_fft_sample.im;
+        scaled_re = clamp16(longint'(source.re) * (longint'(1) << current.gain));
+        scaled_im = clamp16(longint'(source.im) * (longint'(1) << current.gain));
+        if (scaled_re != int'(source.re) || scaled_im != int'(source.im)) begin
+          if (current.gain == 0) fail("unscaled sample changed");
+          if (scaled_re == 32767 || scaled_re == -32768 || scaled_im == 32767 ||
+              scaled_im == -32768) begin
+            saturated_samples++;
+          end
+        end
+        want_re = real'(scaled_re) * $cos(angle) - real'(scaled_im) * $sin(angle);
+        want_im = real'(scaled_re) * $sin(angle) + real'(scaled_im) * $cos(angle);
+        if (want_re > 32767.0) want_re = 32767.0;
+        if (want_re < -32768.0) want_re = -32768.0;
+        if (want_im > 32767.0) want_im = 32767.0;
+        if (want_im < -32768.0) want_im = -32768.0;
+        got_re = win_fft_sample.re;
+        got_im = win_fft_sample.im;
         if (real'(got_re) - want_re > TOLERANCE || want_re - real'(got_re) > TOLERANCE ||
             real'(got_im) - want_im > TOLERANCE || want_im - real'(got_im) > TOLERANCE) begin
           fail($sformatf(
@@ -318,6 +354,7 @@ module tb_fmg_win_reader;
     ft_win_decision.cp_sel = cp;
     ft_win_decision.symbols = SYMBOLS_W'(symbols);
     ft_win_decision.frame_count = FRAME_COUNT_W'(frame);
+    ft_win_decision.rms_exponent = 6'(exponent[s]);
     @(negedge clk);
     ft_win_decision_valid = 1'b0;
   endtask
@@ -332,7 +369,8 @@ module tb_fmg_win_reader;
         symbol: symbol,
         epoch: int'(sched_all_epoch[s]),
         cfo: cfo,
-        frame: frame
+        frame: frame,
+        gain: gain_of(exponent[s])
     }
     ;
   endfunction
@@ -379,6 +417,13 @@ module tb_fmg_win_reader;
       done_seen[s] = 0;
       fed_windows[s] = 0;
     end
+    foreach (scaled_windows[g]) scaled_windows[g] = 0;
+
+    // Gains 1, 0, 2 (part saturated) and 10 (the clamp, mostly saturated)
+    exponent[0] = -3;
+    exponent[1] = 2;
+    exponent[2] = -4;
+    exponent[3] = -14;
     #0.5 rst_n = 1'b0;
     for (int k = 0; k < FFT_N; k++) begin
       table_data[k].re = 16'((k * 97) % 8000 - 4000);
@@ -391,7 +436,7 @@ module tb_fmg_win_reader;
     @(negedge clk);
     regs_win_build = 1'b1;
     build_expected.push_back('{start: 0, offset: 0, kind: WIN_BUILD, symbol: 0, epoch: 0,
-                             cfo: 0, frame: 0});
+                             cfo: 0, frame: 0, gain: 0});
     @(negedge clk);
     regs_win_build = 1'b0;
 
@@ -520,7 +565,19 @@ module tb_fmg_win_reader;
       fail($sformatf(
            "counts evicted %0d slips %0d stale %0d", count_evicted, count_slips, count_stale));
     end
-    $display("%0d windows checked", windows_seen);
+    if (scaled_windows[0] == 0 || scaled_windows[1] == 0 || scaled_windows[2] == 0 ||
+        scaled_windows[10] == 0 || saturated_samples == 0) begin
+      fail($sformatf(
+           "gains not all exercised: %0d %0d %0d %0d windows, %0d saturated samples",
+           scaled_windows[0],
+           scaled_windows[1],
+           scaled_windows[2],
+           scaled_windows[10],
+           saturated_samples
+           ));
+    end
+    $display("%0d windows checked, %0d samples saturated by the gain", windows_seen,
+             saturated_samples);
     $display("PASS: %s", TEST_NAME);
     $finish;
   end
