@@ -10,6 +10,8 @@ module fmg_chan_est_checker
     input logic                               ls_done,
     input logic                               ls_bank_write,
     input logic         [ BANK_ADDRESS_W-1:0] ls_bank_address,
+    input logic                               ls_beside_write,
+    input logic                               ls_lane_write,
     input logic         [                1:0] pending_valid_q,
     input logic                               tail_q,
     input logic                               head_start,
@@ -48,6 +50,11 @@ module fmg_chan_est_checker
   assign reader_active = inv_bank_read || eq_bank_read;
   assign reader_bank = inv_bank_read ? inv_bank_address[BIN_W] : eq_bank_address[BIN_W];
   assign reader_index = inv_bank_read ? inv_index : eq_index;
+
+  // H(+1) takes the write port in the slot of the next window's bin 0
+  a_beside_write_free :
+  assert property (@(posedge clk) disable iff (!rst_n) ls_beside_write |-> !ls_lane_write)
+  else $error("chan_est: H(+1) write met a bin write");
 
   // Window queue and second passes
   a_queue_no_overflow :
@@ -128,6 +135,8 @@ bind fmg_chan_est fmg_chan_est_checker #(
     .ls_done            (ls_done),
     .ls_bank_write      (ls_bank_write),
     .ls_bank_address    (ls_bank_address),
+    .ls_beside_write    (u_ls.beside_write_q),
+    .ls_lane_write      (u_ls.valid_q[22] && u_ls.write_used),
     .pending_valid_q    (pending_valid_q),
     .tail_q             (tail_q),
     .head_start         (head_start),

@@ -1,7 +1,8 @@
 // Least-squares pass of the channel estimator over one FFT window
 //
 // Preamble windows get H(k) = Y(k) / X(k) on the even used carriers, with the
-// odd ones interpolated from their neighbours, and the noise power summed over
+// odd ones interpolated from their neighbours (across DC for the two carriers
+// beside it), and the noise power summed over
 // the odd carriers that section B leaves empty. Symbol windows pass Y through
 // unchanged and leave their eight pilots in registers. Either way the 200 used
 // values land in one bank of the window buffer, and a done pulse hands the
@@ -46,6 +47,12 @@ module fmg_chan_ls
   localparam logic signed [SCALED_W-1:0] H_MAX = (SCALED_W'(1) <<< (H_W - 1)) - 1;
   localparam logic signed [SCALED_W-1:0] H_MIN = -(SCALED_W'(1) <<< (H_W - 1));
   localparam int unsigned NOISE_SCALE_FULL_W = NOISE_SCALE_W + 11;
+  localparam int unsigned BESIDE_W = H_W + 2;
+  localparam logic [BIN_W-1:0] BIN_PLUS_ONE = BIN_W'(1);
+  localparam logic [BIN_W-1:0] BIN_PLUS_TWO = BIN_W'(2);
+  localparam logic [BIN_W-1:0] BIN_PLUS_THREE = BIN_W'(3);
+  localparam logic [BIN_W-1:0] BIN_MINUS_TWO = BIN_W'(FFT_N - 2);
+  localparam logic [BIN_W-1:0] BIN_MINUS_ONE = BIN_W'(FFT_N - 1);
 
   // Bin pipeline stages
   localparam int unsigned LAST_STAGE = 22;
@@ -179,7 +186,24 @@ module fmg_chan_ls
 
   logic write_odd;
   logic write_used;
+  logic write_skip;
   cplx_h_t write_value;
+
+  logic signed [BESIDE_W-1:0] plus_two_re_q;
+  logic signed [BESIDE_W-1:0] plus_two_im_q;
+  logic signed [BESIDE_W-1:0] plus_round_re_q;
+  logic signed [BESIDE_W-1:0] plus_round_im_q;
+  logic signed [BESIDE_W-1:0] plus_triple_re_q;
+  logic signed [BESIDE_W-1:0] plus_triple_im_q;
+  logic signed [BESIDE_W-1:0] minus_partial_re_q;
+  logic signed [BESIDE_W-1:0] minus_partial_im_q;
+  logic signed [BESIDE_W-1:0] minus_sum_re;
+  logic signed [BESIDE_W-1:0] minus_sum_im;
+  logic signed [BESIDE_W-1:0] plus_sum_re;
+  logic signed [BESIDE_W-1:0] plus_sum_im;
+  cplx_h_t beside_plus_q;
+  logic beside_bank_q;
+  logic beside_write_q;
 
   // Window acceptance and stale windows
   assign input_accept = fft_chan_valid && fft_chan_first
@@ -389,10 +413,9 @@ module fmg_chan_ls
   always_comb begin
     write_value = h_q22;
     if (lane_q[22].preamble && write_odd) begin
-      if (lane_q[22].bin == 8'd1) begin
-        write_value = h_q21;
-      end else if (lane_q[22].bin == 8'd255) begin
-        write_value = h_q23;
+      if (lane_q[22].bin == BIN_MINUS_ONE) begin
+        write_value.re = H_W'(minus_sum_re >>> 2);
+        write_value.im = H_W'(minus_sum_im >>> 2);
       end else begin
         write_value.re = H_W'((H_W'(h_q23.re >>> 1) + H_W'(h_q21.re >>> 1))
             + H_W'((h_q23.re[0] | h_q21.re[0]) ? 1 : 0));
@@ -402,9 +425,50 @@ module fmg_chan_ls
     end
   end
 
-  assign ls_bank_write   = valid_q[22] && write_used;
-  assign ls_bank_address = {lane_q[22].bank, lane_q[22].bin};
-  assign ls_bank_data    = write_value;
+  // Carriers beside DC. H(+2) is caught as it passes and 3 H(+2) + 2 built
+  // from it, so that bins 254 and 255 need one add each. H(+1) is written in
+  // the cycle after bin 255, which is free because bin 0 is never written.
+  assign minus_sum_re = minus_partial_re_q + BESIDE_W'(h_q23.re);
+  assign minus_sum_im = minus_partial_im_q + BESIDE_W'(h_q23.im);
+  assign plus_sum_re  = BESIDE_W'(h_q22.re) + plus_triple_re_q;
+  assign plus_sum_im  = BESIDE_W'(h_q22.im) + plus_triple_im_q;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[22] && lane_q[22].preamble) begin
+      if (lane_q[22].bin == BIN_PLUS_TWO) begin
+        plus_two_re_q   <= BESIDE_W'(h_q22.re);
+        plus_two_im_q   <= BESIDE_W'(h_q22.im);
+        plus_round_re_q <= BESIDE_W'(h_q22.re) + BESIDE_W'(2);
+        plus_round_im_q <= BESIDE_W'(h_q22.im) + BESIDE_W'(2);
+      end
+      if (lane_q[22].bin == BIN_PLUS_THREE) begin
+        plus_triple_re_q <= (plus_two_re_q <<< 1) + plus_round_re_q;
+        plus_triple_im_q <= (plus_two_im_q <<< 1) + plus_round_im_q;
+      end
+      if (lane_q[22].bin == BIN_MINUS_TWO) begin
+        minus_partial_re_q <= (BESIDE_W'(h_q22.re) <<< 1) + plus_round_re_q;
+        minus_partial_im_q <= (BESIDE_W'(h_q22.im) <<< 1) + plus_round_im_q;
+        beside_plus_q.re   <= H_W'(plus_sum_re >>> 2);
+        beside_plus_q.im   <= H_W'(plus_sum_im >>> 2);
+        beside_bank_q      <= lane_q[22].bank;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beside_write_q <= 1'b0;
+    end else begin
+      beside_write_q <= valid_q[22] && lane_q[22].preamble && lane_q[22].bin == BIN_MINUS_ONE;
+    end
+  end
+
+  assign write_skip = lane_q[22].preamble && lane_q[22].bin == BIN_PLUS_ONE;
+
+  assign ls_bank_write = beside_write_q || (valid_q[22] && write_used && !write_skip);
+  assign ls_bank_address = beside_write_q ? {beside_bank_q, BIN_PLUS_ONE} :
+      {lane_q[22].bank, lane_q[22].bin};
+  assign ls_bank_data = beside_write_q ? beside_plus_q : write_value;
 
   // Pilots of symbol windows
   always_ff @(posedge clk) begin
@@ -537,6 +601,6 @@ module fmg_chan_ls
   end
 
   assign ls_busy = window_keep_q || (valid_q != '0) || noise_done_q6 || noise_done_q7
-      || noise_recip_valid || noise_scale_valid_q17 || ls_done;
+      || noise_recip_valid || noise_scale_valid_q17 || ls_done || beside_write_q;
 
 endmodule

@@ -46,8 +46,8 @@ class Stream:
             for sign in (1, -1):
                 kk = sign * k
                 h[kk % N] = (h[(kk - 1) % N] + h[(kk + 1) % N]) / 2
-        h[1] = h[2]
-        h[N - 1] = h[N - 2]
+        h[1] = (h[N - 2] + 3 * h[2]) / 4
+        h[N - 1] = (3 * h[N - 2] + h[2]) / 4
         sigma2 = sum(abs(y[k % N]) ** 2 for k in USED if k % 2) / 100
         self.hinv = np.zeros(N, complex)
         self.rel = np.zeros(N, np.int64)
