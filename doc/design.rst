@@ -93,7 +93,13 @@ FFT
 ---
 
 The window reader reads columns in order, so the four samples ``x(i)``,
-``x(i+64)``, ``x(i+128)``, ``x(i+192)`` arrive on consecutive cycles. The
+``x(i+64)``, ``x(i+128)``, ``x(i+192)`` arrive on consecutive cycles. On the
+way out of its buffer each sample passes one shifter stage, which applies
+the stream's window gain, and then the NCO lane. We shift ahead of the
+derotator rather than after it so that the lane's rounding stays at the
+same small fraction of the signal for every level. The gain is held per
+stream from the decision and goes with the window into its bank, so two
+windows of different streams can follow each other through the lane. The
 first two delay-feedback butterflies (delays 2 and 1) form the radix-4
 stage over each column. After the 256-point twiddles, delay-feedback stages
 with delays 128 down to 4 compute the four interleaved 64-point transforms.
@@ -107,7 +113,11 @@ Channel estimator, equalizer and output
 
 The channel estimator keeps the estimate at 32-bit components with 27
 fraction bits, because deep fades of a weak stream lost up to 300 LSB with
-fewer. It stores for each carrier an 18-bit complex inverse with its own
+fewer. Bins arrive in natural order, so H(+1) cannot be formed when bin 1
+passes, because H(-2) is still 252 bins away. The estimator skips bin 1,
+keeps H(+2) and 3 H(+2) in registers, forms H(-1) in the slot of bin 255 and
+writes H(+1) in the next cycle. That cycle is always free, because it holds
+either nothing or bin 0 of the next window, which is never written. It stores for each carrier an 18-bit complex inverse with its own
 5-bit shift and the reliability. Symbols are buffered so that the pilots
 can be read first. The SYMBOL header leaves 106 cycles after the window's
 last bin and the last data beat 305 cycles after it, one data beat every
