@@ -393,8 +393,29 @@ read yet move one sample earlier, and when ``delta < -0.5`` one sample later
 whose read has not started when the slip is posted. With the FFT not
 queueing, that is the symbol after the next one at 11 Msps and the next one
 when the channel estimator finishes before the next window is complete.
-Each SYMBOL record carries its own ``delta``, so a user can always relate the
-values to the window actually used.
+A window read before the stream's previous slip took effect calls no slip,
+whatever its ``delta``, because its offset does not include that slip yet.
+Without this rule the window in between would call the same slip again and
+the stream would move two samples for one. Each SYMBOL record carries its
+own ``delta``, so a user can always relate the values to the window
+actually used.
+
+The estimate is right while the window's true offset ``o`` (against the
+section-B window) stays within ``+/-128/176 = +/-0.727`` sample, where the
++/-88 pair's product turns through +/-pi. Beyond that ``delta`` wraps and
+the stream loses track. Say the slip reaches the ``L``-th window after the
+one that called it. The first window past 0.5 sample calls the slip, and
+the ``L - 1`` windows after it run without the slip, each one drift further
+out. With a drift of ``r`` samples a symbol the largest offset is then
+``0.5 + L |r|``, so tracking is guaranteed, without noise, for
+
+.. code-block:: text
+
+   |r| < (128/176 - 1/2) / L = 5 / (22 L)   samples a symbol
+
+With ``L = 1`` that is 0.227 sample a symbol, or 710 ppm at a 1/4 prefix
+and 861 ppm at 1/32. With ``L = 2`` it is 0.114 sample a symbol, or 355 ppm
+and 430 ppm. Noise on the pilots narrows these limits.
 
 Equalization
 ~~~~~~~~~~~~
