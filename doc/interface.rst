@@ -395,6 +395,8 @@ queueing, that is the symbol after the next one at 11 Msps and the next one
 when the channel estimator finishes before the next window is complete.
 A window read before the stream's previous slip took effect calls no slip,
 whatever its ``delta``, because its offset does not include that slip yet.
+Such a window, and a window whose slip would reach no further window of its
+frame, leave ``SLIPS`` alone.
 Without this rule the window in between would call the same slip again and
 the stream would move two samples for one. Each SYMBOL record carries its
 own ``delta``, so a user can always relate the values to the window

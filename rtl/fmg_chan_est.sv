@@ -327,6 +327,7 @@ module fmg_chan_est
         chan_win_slip <= '{
             stream: pending_q[tracked_q].info.tag.stream,
             epoch: pending_q[tracked_q].info.tag.epoch,
+            symbol: pending_q[tracked_q].info.tag.symbol,
             later: pilot_later
         };
       end
@@ -338,7 +339,6 @@ module fmg_chan_est
     chan_regs_count = '0;
     chan_regs_count[CNT_STALE] = '{valid: ls_stale, stream: ls_stale_stream};
     chan_regs_count[CNT_SYMBOLS] = '{valid: eq_symbol, stream: eq_symbol_stream};
-    chan_regs_count[CNT_SLIPS] = '{valid: chan_win_slip_valid, stream: chan_win_slip.stream};
   end
 
   assign chan_regs_busy = ls_busy || (pending_valid_q != '0) || pilot_busy || second_busy_q

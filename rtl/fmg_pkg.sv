@@ -232,9 +232,10 @@ package fmg_pkg;
 
   // Symbol slip posted by the channel estimator
   typedef struct packed {
-    logic [STREAM_W-1:0] stream;
-    logic [EPOCH_W-1:0]  epoch;
-    logic                later;
+    logic [STREAM_W-1:0]       stream;
+    logic [EPOCH_W-1:0]        epoch;
+    logic [SYMBOL_INDEX_W-1:0] symbol;
+    logic                      later;
   } slip_t;
 
   // Output record types on m_axis_tuser

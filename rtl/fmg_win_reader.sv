@@ -82,6 +82,7 @@ module fmg_win_reader
   logic        [    NUM_SLOTS-1:0][        CFO_W-1:0] cfo_q;
   logic        [    NUM_SLOTS-1:0][FRAME_COUNT_W-1:0] frame_q;
   logic        [    NUM_SLOTS-1:0][WINDOW_GAIN_W-1:0] gain_q;
+  logic        [    NUM_SLOTS-1:0][    SYMBOLS_W-1:0] settled_q;
 
   logic        [    NUM_SLOTS-1:0]                    stale;
   logic        [    NUM_SLOTS-1:0]                    eligible;
@@ -142,8 +143,11 @@ module fmg_win_reader
 
   assign slip_stream = chan_win_slip.stream;
   assign slip_live = chan_win_slip.epoch == sched_all_epoch[slip_stream];
+  // A window read before the stream's last slip took effect would call that
+  // slip again, so only windows from the first one read with it are heard.
   assign slip_take   = chan_win_slip_valid && slip_live && active_q[slip_stream] &&
-      epoch_q[slip_stream] == chan_win_slip.epoch;
+      epoch_q[slip_stream] == chan_win_slip.epoch &&
+      SYMBOLS_W'(chan_win_slip.symbol) >= settled_q[slip_stream];
   assign slip_stale = chan_win_slip_valid && !slip_live;
 
   assign decision_shortfall = 7'(GAIN_EXPONENT) - 7'(ft_win_decision.rms_exponent);
@@ -282,6 +286,7 @@ module fmg_win_reader
           cfo_q[s]       <= '0;
           frame_q[s]     <= '0;
           gain_q[s]      <= '0;
+          settled_q[s]   <= '0;
         end else if (decision_here) begin
           active_q[s]    <= 1'b1;
           epoch_q[s]     <= ft_win_decision.epoch;
@@ -295,6 +300,7 @@ module fmg_win_reader
           cfo_q[s]       <= ft_win_decision.cfo;
           frame_q[s]     <= ft_win_decision.frame_count;
           gain_q[s]      <= decision_gain;
+          settled_q[s]   <= '0;
         end else begin
           if (launch_here) begin
             start_q[s]     <= launch_next_start;
@@ -308,6 +314,9 @@ module fmg_win_reader
             end
           end else if (slip_here) begin
             start_q[s] <= chan_win_slip.later ? start_q[s] + 1'b1 : start_q[s] - 1'b1;
+          end
+          if (slip_here) begin
+            settled_q[s] <= symbol_q[s];
           end
           if (header_take && header_stream == STREAM_W'(s)) begin
             header_q[s] <= 1'b1;
@@ -331,6 +340,7 @@ module fmg_win_reader
       assign cfo_q[s]       = '0;
       assign frame_q[s]     = '0;
       assign gain_q[s]      = '0;
+      assign settled_q[s]   = '0;
     end
   end
 
@@ -384,6 +394,8 @@ module fmg_win_reader
       win_regs_count[CNT_STALE].valid <= slip_stale || discard_valid || scan_take;
       win_regs_count[CNT_STALE].stream   <= slip_stale ? slip_stream :
           discard_valid ? discard_stream : scan_stream;
+      win_regs_count[CNT_SLIPS].valid <= slip_take;
+      win_regs_count[CNT_SLIPS].stream <= slip_stream;
     end
   end
 

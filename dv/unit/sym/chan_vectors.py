@@ -183,9 +183,9 @@ def main():
             common = ((common + 32768) % 65536) - 32768
             records.append((tag, frac, common, delta, out, models[stream].rel))
             if delta > 0.5:
-                slips.append((stream, epoch, 0))
+                slips.append((stream, epoch, symbol, 0))
             elif delta < -0.5:
-                slips.append((stream, epoch, 1))
+                slips.append((stream, epoch, symbol, 1))
 
     with open(args.out / "chan_windows.txt", "w") as handle:
         handle.write(f"{len(epochs)}\n")
@@ -211,8 +211,8 @@ def main():
                 im = int(np.clip(np.floor(value.imag * FRAC + 0.5), OUT_MIN, OUT_MAX))
                 handle.write(f"{k} {rel[k % N]} {re} {im} "
                              f"{value.real * FRAC:.3f} {value.imag * FRAC:.3f}\n")
-        for stream, epoch, later in slips:
-            handle.write(f"{stream} {epoch} {later}\n")
+        for stream, epoch, symbol, later in slips:
+            handle.write(f"{stream} {epoch} {symbol} {later}\n")
 
 
 if __name__ == "__main__":

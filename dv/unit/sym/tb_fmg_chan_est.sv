@@ -37,28 +37,28 @@ module tb_fmg_chan_est;
   count_bus_t                                chan_regs_count;
 
   // Vectors from chan_vectors.py
-  int                                        table_re             [          N];
-  int                                        table_im             [          N];
+  int                                        table_re            [          N];
+  int                                        table_im            [          N];
   int                                        num_windows;
-  fft_tag_t                                  window_tag           [MAX_WINDOWS];
-  int                                        window_re            [MAX_WINDOWS] [       N];
-  int                                        window_im            [MAX_WINDOWS] [       N];
+  fft_tag_t                                  window_tag          [MAX_WINDOWS];
+  int                                        window_re           [MAX_WINDOWS] [       N];
+  int                                        window_im           [MAX_WINDOWS] [       N];
   int                                        num_records;
   int                                        num_slips;
   int                                        num_stale;
-  int                                        expected_stream      [MAX_RECORDS];
-  int                                        expected_epoch       [MAX_RECORDS];
-  int                                        expected_symbol      [MAX_RECORDS];
-  logic         [   TIME_W-1:0]              expected_time        [MAX_RECORDS];
-  int                                        expected_cfo         [MAX_RECORDS];
-  int                                        expected_frame       [MAX_RECORDS];
-  int                                        expected_frac        [MAX_RECORDS];
-  int                                        expected_phase       [MAX_RECORDS];
-  int                                        expected_carrier     [MAX_RECORDS] [NUM_USED];
-  int                                        expected_rel         [MAX_RECORDS] [NUM_USED];
-  real                                       expected_re          [MAX_RECORDS] [NUM_USED];
-  real                                       expected_im          [MAX_RECORDS] [NUM_USED];
-  slip_t                                     expected_slip        [MAX_WINDOWS];
+  int                                        expected_stream     [MAX_RECORDS];
+  int                                        expected_epoch      [MAX_RECORDS];
+  int                                        expected_symbol     [MAX_RECORDS];
+  logic         [   TIME_W-1:0]              expected_time       [MAX_RECORDS];
+  int                                        expected_cfo        [MAX_RECORDS];
+  int                                        expected_frame      [MAX_RECORDS];
+  int                                        expected_frac       [MAX_RECORDS];
+  int                                        expected_phase      [MAX_RECORDS];
+  int                                        expected_carrier    [MAX_RECORDS] [NUM_USED];
+  int                                        expected_rel        [MAX_RECORDS] [NUM_USED];
+  real                                       expected_re         [MAX_RECORDS] [NUM_USED];
+  real                                       expected_im         [MAX_RECORDS] [NUM_USED];
+  slip_t                                     expected_slip       [MAX_WINDOWS];
 
   // Observed
   int                                        records_seen = 0;
@@ -66,7 +66,6 @@ module tb_fmg_chan_est;
   int                                        slips_seen = 0;
   int                                        symbols_counted = 0;
   int                                        stale_counted = 0;
-  int                                        slips_counted = 0;
   int                                        errors = 0;
   longint                                    values_checked = 0;
   real                                       square_sum = 0.0;
@@ -205,8 +204,13 @@ module tb_fmg_chan_est;
       end
     end
     for (int s = 0; s < num_slips; s++) begin
-      void'($fscanf(handle, "%d %d %d", stream, epoch, later));
-      expected_slip[s] = '{stream: STREAM_W'(stream), epoch: EPOCH_W'(epoch), later: later[0]};
+      void'($fscanf(handle, "%d %d %d %d", stream, epoch, symbol, later));
+      expected_slip[s] = '{
+          stream: STREAM_W'(stream),
+          epoch: EPOCH_W'(epoch),
+          symbol: SYMBOL_INDEX_W'(symbol),
+          later: later[0]
+      };
     end
     $fclose(handle);
   endtask
@@ -257,7 +261,6 @@ module tb_fmg_chan_est;
     slips_seen      = 0;
     symbols_counted = 0;
     stale_counted   = 0;
-    slips_counted   = 0;
     values_checked  = 0;
     square_sum      = 0.0;
     peak_error      = 0.0;
@@ -361,9 +364,8 @@ module tb_fmg_chan_est;
       end
       if (chan_regs_count[CNT_SYMBOLS].valid) symbols_counted++;
       if (chan_regs_count[CNT_STALE].valid) stale_counted++;
-      if (chan_regs_count[CNT_SLIPS].valid) slips_counted++;
       for (int i = 0; i < NUM_COUNTERS; i++) begin
-        if (i != int'(CNT_SYMBOLS) && i != int'(CNT_STALE) && i != int'(CNT_SLIPS)) begin
+        if (i != int'(CNT_SYMBOLS) && i != int'(CNT_STALE)) begin
           check(!chan_regs_count[i].valid, "counter this unit does not own");
         end
       end
@@ -395,7 +397,6 @@ module tb_fmg_chan_est;
     check(slips_seen == num_slips, $sformatf("%0d slips of %0d", slips_seen, num_slips));
     check(symbols_counted == num_records, "CNT_SYMBOLS events");
     check(stale_counted == num_stale, "CNT_STALE events");
-    check(slips_counted == num_slips, "CNT_SLIPS events");
     rms = (values_checked > 0) ? $sqrt(square_sum / real'(values_checked)) : 0.0;
     $display("values %0d, error rms %.3f LSB, peak %.3f LSB", values_checked, rms, peak_error);
     check(values_checked == 2 * NUM_USED * num_records, "values checked");

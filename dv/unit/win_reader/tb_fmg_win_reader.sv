@@ -384,11 +384,12 @@ module tb_fmg_win_reader;
     out_win_header_sent = '0;
   endtask
 
-  task automatic send_slip(int s, bit later);
+  task automatic send_slip(int s, bit later, int symbol);
     @(negedge clk);
     chan_win_slip_valid  = 1'b1;
     chan_win_slip.stream = STREAM_W'(s);
     chan_win_slip.epoch  = sched_all_epoch[s];
+    chan_win_slip.symbol = SYMBOL_INDEX_W'(symbol);
     chan_win_slip.later  = later;
     @(negedge clk);
     chan_win_slip_valid = 1'b0;
@@ -440,17 +441,20 @@ module tb_fmg_win_reader;
     @(negedge clk);
     regs_win_build = 1'b0;
 
-    // Stream 0: three symbols, a slip before the FCH and one back after it
+    // Stream 0: three symbols, a slip before the FCH and one back after it.
+    // The second one comes again from a window read before it took effect
+    // and must be ignored.
     wait_written(0, 700);
     w0 = written[0] - 400;
     post_decision(0, w0, 3, CP_QUARTER, 1200, 7);
     expected[0].push_back(window(0, w0, w0, WIN_PREAMBLE, 0, 1200, 7));
     while (fed_windows[0] < 1) @(posedge clk);
-    send_slip(0, 1'b1);
+    send_slip(0, 1'b1, 0);
     expected[0].push_back(window(0, w0 + 321, w0, WIN_SYMBOL, 0, 1200, 7));
     send_header(0);
     while (fed_windows[0] < 2) @(posedge clk);
-    send_slip(0, 1'b0);
+    send_slip(0, 1'b0, 0);
+    send_slip(0, 1'b0, 0);
     expected[0].push_back(window(0, w0 + 640, w0, WIN_SYMBOL, 1, 1200, 7));
     expected[0].push_back(window(0, w0 + 960, w0, WIN_SYMBOL, 2, 1200, 7));
 
@@ -561,7 +565,7 @@ module tb_fmg_win_reader;
       fail($sformatf(
            "done events %0d %0d %0d %0d", done_seen[0], done_seen[1], done_seen[2], done_seen[3]));
     end
-    if (count_evicted != 2 || count_slips != 0 || count_stale != 1) begin
+    if (count_evicted != 2 || count_slips != 2 || count_stale != 1) begin
       fail($sformatf(
            "counts evicted %0d slips %0d stale %0d", count_evicted, count_slips, count_stale));
     end
