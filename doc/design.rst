@@ -121,7 +121,13 @@ either nothing or bin 0 of the next window, which is never written. It stores fo
 5-bit shift and the reliability. Symbols are buffered so that the pilots
 can be read first. The SYMBOL header leaves 106 cycles after the window's
 last bin and the last data beat 305 cycles after it, one data beat every
-other cycle. A slip is posted 79 cycles after the last bin.
+other cycle. A slip is posted 79 cycles after the last bin and carries the
+symbol index of its window. The window reader remembers, per stream, the
+index of the first window it launched after taking a slip, and ignores a
+slip from any earlier window. When the slip reaches only the window after
+the next one, the window in between would otherwise call the same slip a
+second time. The reader also counts ``SLIPS``, so that an ignored slip is
+never counted.
 
 The output buffer keeps SYMBOL records in a 512-beat RAM FIFO and pending
 FRAME headers in one slot per stream. An age matrix orders headers that
