@@ -1,11 +1,11 @@
 #!/usr/bin/env bash
-# Build and run the channel estimator and output buffer unit tests; exits
-# non-zero unless both pass
+# Build and run the channel estimator, rotation CORDIC and output buffer unit
+# tests; exits non-zero unless all pass
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 build="$root/build/sym"
-mkdir -p "$build/chan" "$build/out"
+mkdir -p "$build/chan" "$build/rotate" "$build/out"
 cd "$root"
 
 verilate() {
@@ -19,6 +19,7 @@ verilate() {
 }
 
 python3 dv/unit/sym/chan_vectors.py --seed 1 --out "$build/chan"
+python3 dv/unit/sym/rotate_vectors.py --seed 1 --out "$build/rotate"
 
 verilate tb_fmg_chan_est "$build/chan" \
   rtl/fmg_pkg.sv \
@@ -36,6 +37,10 @@ verilate tb_fmg_chan_est "$build/chan" \
   rtl/fmg_chan_est_checker.sv \
   dv/unit/sym/tb_fmg_chan_est.sv
 
+verilate tb_fmg_chan_rotate "$build/rotate" \
+  rtl/fmg_chan_rotate.sv \
+  dv/unit/sym/tb_fmg_chan_rotate.sv
+
 verilate tb_fmg_out_buf "$build/out" \
   rtl/fmg_pkg.sv \
   rtl/fmg_ram_1r1w.sv \
@@ -44,6 +49,10 @@ verilate tb_fmg_out_buf "$build/out" \
   dv/unit/sym/tb_fmg_out_buf.sv
 
 status=0
+"$build/rotate/obj_dir/tb_fmg_chan_rotate" +vectors="$build/rotate" \
+  +verilator+seed+11 +verilator+quiet | tee "$build/rotate/run.log" || status=1
+tail -n 5 "$build/rotate/run.log" | grep -q "^PASS: chan_rotate_unit$" || status=1
+
 "$build/chan/obj_dir/tb_fmg_chan_est" +vectors="$build/chan" \
   +verilator+seed+11 +verilator+rand+reset+2 +verilator+quiet | tee "$build/chan/run.log" || status=1
 tail -n 20 "$build/chan/run.log" | grep -q "^PASS: chan_est_unit$" || status=1
