@@ -336,8 +336,8 @@ so there is no rounding. A stream at RMS 0.25 or above (``x >= -2``) is left
 as it is, and one 24 dB below that (``x = -6``) is scaled by 16. The
 section-B window and every symbol window of the frame use the same ``g``,
 and a BUILD window is never scaled. After scaling a stream's RMS lies
-between about 0.2 and 0.5, depending on the prefix, which leaves more than
-20 dB between the RMS and the input range of 4 for OFDM peaks and for a
+between about 0.2 and 0.5, depending on the prefix, which leaves at least
+18 dB between the RMS and the input range of 4 for OFDM peaks and for a
 level that rises during the frame. A frame whose level rises further than
 that saturates.
 
@@ -395,12 +395,11 @@ queueing, that is the symbol after the next one at 11 Msps and the next one
 when the channel estimator finishes before the next window is complete.
 A window read before the stream's previous slip took effect calls no slip,
 whatever its ``delta``, because its offset does not include that slip yet.
-Such a window, and a window whose slip would reach no further window of its
-frame, leave ``SLIPS`` alone.
 Without this rule the window in between would call the same slip again and
-the stream would move two samples for one. Each SYMBOL record carries its
-own ``delta``, so a user can always relate the values to the window
-actually used.
+the stream would move two samples for one. Such a window, and a window
+whose slip would reach no further window of its frame, leave ``SLIPS``
+alone. Each SYMBOL record carries its own ``delta``, so a user can always
+relate the values to the window actually used.
 
 The estimate is right while the window's true offset ``o`` (against the
 section-B window) stays within ``+/-128/176 = +/-0.727`` sample, where the
