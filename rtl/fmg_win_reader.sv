@@ -61,7 +61,7 @@ module fmg_win_reader
   localparam int unsigned FFT_FLIGHT = 544;
   localparam int unsigned FLIGHT_W = 10;
 
-  // Window gain: a stream below level exponent GAIN_EXPONENT is raised to it
+  // Streams below level exponent GAIN_EXPONENT are raised to it
   localparam int GAIN_EXPONENT = -2;
   localparam int unsigned GAIN_MAX = 10;
 
@@ -152,7 +152,8 @@ module fmg_win_reader
 
   assign decision_shortfall = 7'(GAIN_EXPONENT) - 7'(ft_win_decision.rms_exponent);
   assign decision_gain = decision_shortfall < 0 ? '0 :
-      decision_shortfall > 7'(GAIN_MAX) ? WINDOW_GAIN_W'(GAIN_MAX) : WINDOW_GAIN_W'(decision_shortfall);
+      decision_shortfall > 7'(GAIN_MAX) ? WINDOW_GAIN_W'(GAIN_MAX) :
+      WINDOW_GAIN_W'(decision_shortfall);
 
   assign header_stream = out_win_header_sent.stream;
   assign header_take   = out_win_header_sent.valid && active_q[header_stream] &&
