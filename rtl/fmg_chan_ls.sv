@@ -50,7 +50,6 @@ module fmg_chan_ls
   localparam int unsigned BESIDE_W = H_W + 2;
   localparam logic [BIN_W-1:0] BIN_PLUS_ONE = BIN_W'(1);
   localparam logic [BIN_W-1:0] BIN_PLUS_TWO = BIN_W'(2);
-  localparam logic [BIN_W-1:0] BIN_PLUS_THREE = BIN_W'(3);
   localparam logic [BIN_W-1:0] BIN_MINUS_TWO = BIN_W'(FFT_N - 2);
   localparam logic [BIN_W-1:0] BIN_MINUS_ONE = BIN_W'(FFT_N - 1);
 
@@ -189,8 +188,6 @@ module fmg_chan_ls
   logic write_skip;
   cplx_h_t write_value;
 
-  logic signed [BESIDE_W-1:0] plus_two_re_q;
-  logic signed [BESIDE_W-1:0] plus_two_im_q;
   logic signed [BESIDE_W-1:0] plus_round_re_q;
   logic signed [BESIDE_W-1:0] plus_round_im_q;
   logic signed [BESIDE_W-1:0] plus_triple_re_q;
@@ -425,8 +422,8 @@ module fmg_chan_ls
     end
   end
 
-  // Carriers beside DC. H(+2) is caught as it passes and 3 H(+2) + 2 built
-  // from it, so that bins 254 and 255 need one add each. H(+1) is written in
+  // Carriers beside DC. H(+2) + 2 and 3 H(+2) + 2 are built while bins 1 and
+  // 2 pass, so that bins 254 and 255 need one add each. H(+1) is written in
   // the cycle after bin 255, which is free because bin 0 is never written.
   assign minus_sum_re = minus_partial_re_q + BESIDE_W'(h_q23.re);
   assign minus_sum_im = minus_partial_im_q + BESIDE_W'(h_q23.im);
@@ -435,15 +432,13 @@ module fmg_chan_ls
 
   always_ff @(posedge clk) begin
     if (valid_q[22] && lane_q[22].preamble) begin
-      if (lane_q[22].bin == BIN_PLUS_TWO) begin
-        plus_two_re_q   <= BESIDE_W'(h_q22.re);
-        plus_two_im_q   <= BESIDE_W'(h_q22.im);
-        plus_round_re_q <= BESIDE_W'(h_q22.re) + BESIDE_W'(2);
-        plus_round_im_q <= BESIDE_W'(h_q22.im) + BESIDE_W'(2);
+      if (lane_q[22].bin == BIN_PLUS_ONE) begin
+        plus_round_re_q <= BESIDE_W'(h_q21.re) + BESIDE_W'(2);
+        plus_round_im_q <= BESIDE_W'(h_q21.im) + BESIDE_W'(2);
       end
-      if (lane_q[22].bin == BIN_PLUS_THREE) begin
-        plus_triple_re_q <= (plus_two_re_q <<< 1) + plus_round_re_q;
-        plus_triple_im_q <= (plus_two_im_q <<< 1) + plus_round_im_q;
+      if (lane_q[22].bin == BIN_PLUS_TWO) begin
+        plus_triple_re_q <= (BESIDE_W'(h_q22.re) <<< 1) + plus_round_re_q;
+        plus_triple_im_q <= (BESIDE_W'(h_q22.im) <<< 1) + plus_round_im_q;
       end
       if (lane_q[22].bin == BIN_MINUS_TWO) begin
         minus_partial_re_q <= (BESIDE_W'(h_q22.re) <<< 1) + plus_round_re_q;
