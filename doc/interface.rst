@@ -453,6 +453,31 @@ stream, the lower stream on a tie). A window whose first sample has been
 overwritten is dropped, counted in ``EVICTED``, and the stream goes on with
 its next window.
 
+Every window of a frame is scaled by a power of two before the FFT, so that
+a weak stream keeps the same precision through the FFT, the channel
+estimate and the equalizer as a strong one. The shift comes from the level
+exponent ``x`` of the frame's decision (the one defined under fine timing,
+which follows the stream's RMS at the first peak):
+
+.. code-block:: text
+
+   g = min(10, max(0, -2 - x))
+   v = sat16(r 2^g)           each component of the history sample r, before derotation
+
+``sat16`` clamps to -32768 to 32767 LSB of s2.13. A left shift drops no bit,
+so there is no rounding. A stream at RMS 0.25 or above (``x >= -2``) is left
+as it is, and one 24 dB below that (``x = -6``) is scaled by 16. The
+section-B window and every symbol window of the frame use the same ``g``,
+and a BUILD window is never scaled. After scaling a stream's RMS lies
+between about 0.2 and 0.5, depending on the prefix, which leaves at least
+18 dB between the RMS and the input range of 4 for OFDM peaks and for a
+level that rises during the frame. A frame whose level rises further than
+that saturates.
+
+Because ``Y`` and ``H`` carry the same factor, ``Y / H``, ``rel``, ``phi``
+and ``delta`` do not depend on ``g``, and no record field shows it. The
+model leaves the gain out, and the bounds under accuracy apply as they are.
+
 FFT
 ~~~
 
@@ -501,8 +526,30 @@ read yet move one sample earlier, and when ``delta < -0.5`` one sample later
 whose read has not started when the slip is posted. With the FFT not
 queueing, that is the symbol after the next one at 11 Msps and the next one
 when the channel estimator finishes before the next window is complete.
-Each SYMBOL record carries its own ``delta``, so a user can always relate the
-values to the window actually used.
+A window read before the stream's previous slip took effect calls no slip,
+whatever its ``delta``, because its offset does not include that slip yet.
+Without this rule the window in between would call the same slip again and
+the stream would move two samples for one. Such a window, and a window
+whose slip would reach no further window of its frame, leave ``SLIPS``
+alone. Each SYMBOL record carries its own ``delta``, so a user can always
+relate the values to the window actually used.
+
+The estimate is right while the window's true offset ``o`` (against the
+section-B window) stays within ``+/-128/176 = +/-0.727`` sample, where the
++/-88 pair's product turns through +/-pi. Beyond that ``delta`` wraps and
+the stream loses track. Say the slip reaches the ``L``-th window after the
+one that called it. The first window past 0.5 sample calls the slip, and
+the ``L - 1`` windows after it run without the slip, each one drift further
+out. With a drift of ``r`` samples a symbol the largest offset is then
+``0.5 + L |r|``, so tracking is guaranteed, without noise, for
+
+.. code-block:: text
+
+   |r| < (128/176 - 1/2) / L = 5 / (22 L)   samples a symbol
+
+With ``L = 1`` that is 0.227 sample a symbol, or 710 ppm at a 1/4 prefix
+and 861 ppm at 1/32. With ``L = 2`` it is 0.114 sample a symbol, or 355 ppm
+and 430 ppm. Noise on the pilots narrows these limits.
 
 Equalization
 ~~~~~~~~~~~~

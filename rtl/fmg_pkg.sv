@@ -48,6 +48,7 @@ package fmg_pkg;
   localparam int unsigned FFT_OUT_W = 18;
   localparam int unsigned FFT_OUT_FRAC_W = 13;
   localparam int unsigned REL_W = 16;
+  localparam int unsigned WINDOW_GAIN_W = 4;
 
   // Output stream
   localparam int unsigned OUT_DATA_W = 128;
@@ -234,9 +235,10 @@ package fmg_pkg;
 
   // Symbol slip posted by the channel estimator
   typedef struct packed {
-    logic [STREAM_W-1:0] stream;
-    logic [EPOCH_W-1:0]  epoch;
-    logic                later;
+    logic [STREAM_W-1:0]       stream;
+    logic [EPOCH_W-1:0]        epoch;
+    logic [SYMBOL_INDEX_W-1:0] symbol;
+    logic                      later;
   } slip_t;
 
   // Output record types on m_axis_tuser
