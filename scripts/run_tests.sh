@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
-# Run the unit tests, the model self-tests and the top-level tests;
-# suite names as arguments (unit_regs, model, top) run only those
+# Run the unit tests, the model self-tests and the top-level tests side by
+# side; suite names as arguments (unit_regs, model, top) run only those
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -9,56 +9,101 @@ cd "$root"
 build="${BUILD:-build}/test"
 known_list=dv/known_failures.txt
 suite_timeout=${SUITE_TIMEOUT:-1800}
+jobs=${TEST_JOBS:-$(nproc)}
+selected=${*:+ $* }
 mkdir -p "$build"
 verdicts="$build/verdicts.txt"
-selected=${*:+ $* }
 : >"$verdicts"
 
-# A suite prints PASS/FAIL lines. A suite that exits non-zero without a FAIL
-# line of its own counts as one failure under its own name.
-run_suite() {
-  local suite=$1
-  shift
-  if [[ -n "$selected" && "$selected" != *" $suite "* ]]; then
-    return 0
-  fi
-  local log="$build/$suite.log"
-  echo "== $suite"
-  timeout "$suite_timeout" "$@" >"$log" 2>&1
-  local status=$?
-  grep -E '^(PASS|FAIL): ' "$log" | tee -a "$verdicts"
-  if [[ $status -ne 0 ]] && ! grep -q -E '^FAIL: ' "$log"; then
-    tail -n 20 "$log"
-    echo "FAIL: $suite exit status $status" | tee -a "$verdicts"
-  fi
-  if [[ $status -eq 0 ]] && ! grep -q -E '^(PASS|FAIL): ' "$log"; then
-    echo "FAIL: $suite printed no verdict" | tee -a "$verdicts"
-  fi
-}
-
+# Suites
+suites=()
 for script in dv/unit/*/run.sh; do
-  unit=$(basename "$(dirname "$script")")
-  run_suite "unit_$unit" bash "$script"
+  suites+=("unit_$(basename "$(dirname "$script")")")
+done
+[[ -d dv/model/tests ]] && suites+=(model)
+[[ -f dv/tb/Makefile || -x dv/tb/run.sh ]] && suites+=(top)
+chosen=()
+for suite in "${suites[@]}"; do
+  [[ -z "$selected" || "$selected" == *" $suite "* ]] && chosen+=("$suite")
 done
 
-if [[ -d dv/model/tests ]]; then
-  model_selftest() {
-    if python3 -m pytest -q dv/model/tests; then
-      echo "PASS: model_selftest"
-    else
-      echo "FAIL: model_selftest pytest"
-      return 1
-    fi
-  }
-  export -f model_selftest
-  run_suite model bash -c model_selftest
+# The top-level suite takes the whole job count, because it runs longest.
+# The unit suites build and run one test at a time each and take half as
+# many slots beside it while they last.
+top_jobs=$jobs
+unit_jobs=$(((jobs + 1) / 2))
+if [[ " ${chosen[*]} " != *" top "* ]]; then
+  unit_jobs=$jobs
 fi
 
-if [[ -x dv/tb/run.sh ]]; then
-  run_suite top dv/tb/run.sh
-elif [[ -f dv/tb/Makefile ]]; then
-  run_suite top make --no-print-directory -C dv/tb test
+suite_command() {
+  case $1 in
+    unit_*) echo bash "dv/unit/${1#unit_}/run.sh" ;;
+    model) echo python3 -m pytest -q dv/model/tests ;;
+    top)
+      if [[ -x dv/tb/run.sh ]]; then
+        echo dv/tb/run.sh
+      else
+        echo make --no-print-directory -C dv/tb test JOBS="$top_jobs"
+      fi
+      ;;
+  esac
+}
+
+# One suite: its log, its exit status and how long it took
+run_suite() {
+  local suite=$1 start status
+  start=$(date +%s)
+  timeout "$suite_timeout" $(suite_command "$suite") >"$build/$suite.log" 2>&1
+  status=$?
+  echo "$status" >"$build/$suite.status"
+  echo "done: $suite, exit status $status, $(($(date +%s) - start)) s"
+}
+
+for suite in "${chosen[@]}"; do
+  rm -f "$build/$suite.status"
+done
+
+# The top-level suite is the longest, so it starts first
+if [[ " ${chosen[*]} " == *" top "* ]]; then
+  run_suite top &
 fi
+for suite in "${chosen[@]}"; do
+  [[ $suite == top ]] || echo "$suite"
+done | {
+  export -f run_suite suite_command
+  export build suite_timeout top_jobs
+  xargs -r -P "$unit_jobs" -I{} bash -c 'run_suite {}'
+}
+wait
+
+# A suite prints PASS/FAIL lines. A suite that exits non-zero without a FAIL
+# line of its own counts as one failure under its own name, and so does one
+# that printed no verdict at all.
+for suite in "${chosen[@]}"; do
+  log="$build/$suite.log"
+  status=$(cat "$build/$suite.status" 2>/dev/null || echo missing)
+  echo "== $suite"
+  if [[ $suite == model ]]; then
+    if [[ $status == 0 ]]; then
+      echo "PASS: model_selftest" >>"$log"
+    else
+      echo "FAIL: model_selftest pytest" >>"$log"
+    fi
+  fi
+  grep -E '^(PASS|FAIL): ' "$log" | tee -a "$verdicts"
+  if [[ $status != 0 ]] && ! grep -q -E '^FAIL: ' "$log"; then
+    tail -n 20 "$log"
+    if [[ $status == 124 ]]; then
+      echo "FAIL: $suite timeout after $suite_timeout s" | tee -a "$verdicts"
+    else
+      echo "FAIL: $suite exit status $status" | tee -a "$verdicts"
+    fi
+  fi
+  if [[ $status == 0 ]] && ! grep -q -E '^(PASS|FAIL): ' "$log"; then
+    echo "FAIL: $suite printed no verdict" | tee -a "$verdicts"
+  fi
+done
 
 # Known failures are reported but do not fail the target
 passed=$(grep -c '^PASS: ' "$verdicts")
