@@ -11,9 +11,10 @@ SYN_FULL := $(SYN_BUILD)/full
 SYN_FULL_RESULTS := $(SYN_FULL)/results/asap7/fmg_ofdmrx/base
 SYN_FULL_REPORTS := $(SYN_FULL)/reports/asap7/fmg_ofdmrx/base
 
-# Layout build of one unit at reduced size, see the README
+# Layout build of one unit at reduced size, see the README. The flow takes
+# the parameters as a Tcl list of names and values.
 PNR_TOP ?= fmg_correlator
-PNR_PARAMS ?= NUM_STREAMS=8
+PNR_PARAMS ?= NUM_STREAMS 8
 PNR_VARIANT ?= pnr_corr_s8
 SYN_PNR := $(SYN_BUILD)/$(PNR_VARIANT)
 
@@ -45,5 +46,13 @@ pnr: syn-tree
 	  FLOW_VARIANT=$(PNR_VARIANT) DESIGN_NAME=$(PNR_TOP) \
 	  VERILOG_TOP_PARAMS="$(PNR_PARAMS)" finish \
 	  > $(SYN_PNR)/flow.log 2>&1 || { tail -n 30 $(SYN_PNR)/flow.log; exit 1; }
-	@cat $(SYN_PNR)/reports/asap7/fmg_ofdmrx/$(PNR_VARIANT)/6_finish.rpt | \
-	  grep -E -A2 'report_(tns|wns|worst_slack)' | head -n 40
+	@$(MAKE) --no-print-directory pnr-check
+
+# Sign-off figures of a finished layout, also of a run made elsewhere
+# (make pnr-check SYN_PNR=path/to/run)
+PNR_REPORTS = $(SYN_PNR)/reports/asap7/fmg_ofdmrx/$(PNR_VARIANT)
+PNR_LOGS = $(SYN_PNR)/logs/asap7/fmg_ofdmrx/$(PNR_VARIANT)
+
+.PHONY: pnr-check
+pnr-check:
+	@syn/check_layout.py $(PNR_REPORTS) $(PNR_LOGS)

@@ -1,0 +1,94 @@
+#!/usr/bin/env python3
+"""Sign-off figures of one OpenROAD flow layout run, from its own reports and logs."""
+
+import argparse
+import json
+import os
+import re
+import sys
+
+
+def read(path):
+    try:
+        with open(path) as handle:
+            return handle.read()
+    except OSError:
+        return None
+
+
+def section(report, title):
+    """Text of one section of a report_metrics file, or None."""
+    match = re.search(r"^finish " + re.escape(title) + r"\n-+\n(.*?)(?=\n=+\n|\Z)", report, re.M | re.S)
+    return match.group(1) if match else None
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("reports", help="the run's reports folder (reports/PLATFORM/DESIGN/VARIANT)")
+    parser.add_argument("logs", help="the run's logs folder (logs/PLATFORM/DESIGN/VARIANT)")
+    args = parser.parse_args(argv)
+
+    failures = []
+
+    def check(name, passed, detail):
+        print(f"{'PASS' if passed else 'FAIL'}: {name} ({detail})")
+        if not passed:
+            failures.append(name)
+
+    # Routing
+    route_log = read(os.path.join(args.logs, "5_2_route.log"))
+    if route_log is None:
+        check("routed", False, "no 5_2_route.log")
+    else:
+        counts = re.findall(r"Number of violations = (\d+)", route_log)
+        complete = "Complete detail routing." in route_log
+        unrouted = re.search(r"unrouted nets|Net \S+ is not routed", route_log)
+        check("routed", complete and not unrouted,
+              "detail routing " + ("complete" if complete else "not complete") +
+              (", unrouted nets reported" if unrouted else ""))
+        check("router DRC", bool(counts) and counts[-1] == "0",
+              f"{counts[-1]} violations after the last iteration" if counts else "no violation count in the log")
+
+    drc_report = read(os.path.join(args.reports, "5_route_drc.rpt"))
+    if drc_report is None:
+        check("router DRC report", False, "no 5_route_drc.rpt")
+    else:
+        markers = len(re.findall(r"^\s*violation type", drc_report, re.M))
+        check("router DRC report", markers == 0, f"{markers} markers in 5_route_drc.rpt")
+
+    route_metrics = read(os.path.join(args.logs, "5_2_route.json"))
+    drc_errors = json.loads(route_metrics).get("detailedroute__route__drc_errors") if route_metrics else None
+    check("router DRC metric", drc_errors == 0,
+          f"detailedroute__route__drc_errors {drc_errors}" if route_metrics else "no 5_2_route.json")
+
+    # Timing. The flow reports the worst slack over both corners, so setup
+    # is judged at least as hard as at the slow corner and hold at least as
+    # hard as at the fast corner.
+    finish = read(os.path.join(args.reports, "6_finish.rpt"))
+    if finish is None:
+        check("finish report", False, "no 6_finish.rpt")
+    else:
+        text = section(finish, "report_worst_slack") or ""
+        match = re.search(r"worst slack max (\S+)", text)
+        check("setup slack", bool(match) and float(match.group(1)) >= 0,
+              f"worst slack max {match.group(1)} ps" if match else "no report_worst_slack section")
+        for kind in ("setup", "hold"):
+            text = section(finish, f"{kind}_violation_count") or ""
+            match = re.search(rf"{kind} violation count (\d+)", text)
+            check(f"{kind} violations", bool(match) and match.group(1) == "0",
+                  f"{match.group(1)} endpoints" if match else f"no {kind}_violation_count section")
+
+    metrics = read(os.path.join(args.logs, "6_report.json"))
+    values = json.loads(metrics) if metrics else {}
+    for kind in ("setup", "hold"):
+        key = f"finish__timing__{kind}__ws"
+        value = values.get(key)
+        check(f"{kind} slack metric", isinstance(value, (int, float)) and value >= 0,
+              f"{key} {value}" if metrics else "no 6_report.json")
+
+    print(f"layout check: {len(failures)} failed" + (f" ({', '.join(failures)})" if failures else ""))
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
