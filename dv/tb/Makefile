@@ -6,7 +6,7 @@ VERILATOR ?= /usr/local/bin/verilator
 PYTHON ?= python3
 TIMEOUT ?= 300
 JOBS ?= $(shell nproc)
-TESTS ?= $(shell awk 'NF && $$1 !~ /^\#/ {print $$1}' tests.txt)
+TESTS ?= $(shell awk 'NF && $$1 !~ /^#/ {print $$1}' tests.txt)
 
 # Builds
 PARAMS_s1 := -GNUM_STREAMS=1 -GSAMPLE_W=16
@@ -37,7 +37,7 @@ $(TEST_VARS): tests.txt
 	    name, config, name, kase, name, NR, name, $$0 }' tests.txt > $@
 -include $(TEST_VARS)
 
-SELECTED := $(filter $(TESTS),$(shell awk 'NF && $$1 !~ /^\#/ {print $$1}' tests.txt))
+SELECTED := $(filter $(TESTS),$(shell awk 'NF && $$1 !~ /^#/ {print $$1}' tests.txt))
 UNKNOWN := $(filter-out $(SELECTED),$(TESTS))
 
 # A case not committed in dv/tests/cases is generated into the build folder
@@ -109,6 +109,8 @@ test: $(TEST_VARS)
 	  echo "FAIL: $$name not in tests.txt"; failed=$$((failed + 1)); \
 	done; \
 	[ $$failed -eq 0 ]
+
+FORCE:
 
 clean:
 	rm -rf $(BUILD)
