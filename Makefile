@@ -16,7 +16,7 @@ WAIVERS := rtl/fmg_lint.vlt
 LINT_STREAMS := 1 8 32
 LINT_WIDTHS := 12 16
 
-.PHONY: all lint elab test mutants filelists units clean
+.PHONY: all lint lint-force elab test mutants filelists units clean
 
 all: lint elab test
 
@@ -34,30 +34,51 @@ units:
 	scripts/filelists.sh --check || missing=1; \
 	exit $$missing
 
+LINT_JOBS ?= $(shell nproc)
+LINT_BUILDS := $(foreach streams,$(LINT_STREAMS),$(foreach width,$(LINT_WIDTHS),s$(streams)_w$(width)))
+LINT_RESULTS := $(addprefix $(BUILD)/lint/,$(addsuffix .result,$(LINT_BUILDS)))
+
+# One build, s<streams>_w<width>: both linters, their verdicts kept apart
+$(BUILD)/lint/%.result: lint-force
+	@mkdir -p $(BUILD)/lint
+	@streams=$(word 1,$(subst _w, ,$(patsubst s%,%,$*))); \
+	width=$(word 2,$(subst _w, ,$(patsubst s%,%,$*))); \
+	params="NUM_STREAMS=$$streams SAMPLE_W=$$width"; \
+	{ \
+	if $(VERILATOR) --lint-only -Wall --top-module $(TOP) \
+	    -GNUM_STREAMS=$$streams -GSAMPLE_W=$$width \
+	    $(WAIVERS) -f $(DESIGN_F) > $(BUILD)/lint/verilator_$*.log 2>&1; then \
+	  echo "verilator clean: $$params"; \
+	else \
+	  grep -E -A4 '^%(Warning|Error)' $(BUILD)/lint/verilator_$*.log | head -n 40; \
+	  echo "verilator FAILED: $$params"; \
+	fi; \
+	$(SLANG) --top $(TOP) -G NUM_STREAMS=$$streams -G SAMPLE_W=$$width \
+	  -f $(DESIGN_F) > $(BUILD)/lint/slang_$*.log 2>&1; \
+	if grep -q 'Build succeeded: 0 errors, 0 warnings' $(BUILD)/lint/slang_$*.log; then \
+	  echo "slang clean: $$params"; \
+	else \
+	  grep -E 'error|warning' $(BUILD)/lint/slang_$*.log | head -n 40; \
+	  echo "slang FAILED: $$params"; \
+	fi; \
+	} > $@
+
+lint-force:
+
+# Builds are linted side by side and reported in order. A build that left
+# no result fails too.
 lint: units
 	@mkdir -p $(BUILD)/lint
+	@rm -f $(LINT_RESULTS)
+	@$(MAKE) --no-print-directory -k -j $(LINT_JOBS) $(LINT_RESULTS) || true
 	@status=0; \
-	for streams in $(LINT_STREAMS); do \
-	  for width in $(LINT_WIDTHS); do \
-	    name=s$${streams}_w$${width}; \
-	    params="NUM_STREAMS=$$streams SAMPLE_W=$$width"; \
-	    if $(VERILATOR) --lint-only -Wall --top-module $(TOP) \
-	        -GNUM_STREAMS=$$streams -GSAMPLE_W=$$width \
-	        $(WAIVERS) -f $(DESIGN_F) > $(BUILD)/lint/verilator_$$name.log 2>&1; then \
-	      echo "verilator clean: $$params"; \
-	    else \
-	      grep -E -A4 '^%(Warning|Error)' $(BUILD)/lint/verilator_$$name.log | head -n 40; \
-	      echo "verilator FAILED: $$params"; status=1; \
-	    fi; \
-	    $(SLANG) --top $(TOP) -G NUM_STREAMS=$$streams -G SAMPLE_W=$$width \
-	      -f $(DESIGN_F) > $(BUILD)/lint/slang_$$name.log 2>&1; \
-	    if grep -q 'Build succeeded: 0 errors, 0 warnings' $(BUILD)/lint/slang_$$name.log; then \
-	      echo "slang clean: $$params"; \
-	    else \
-	      grep -E 'error|warning' $(BUILD)/lint/slang_$$name.log | head -n 40; \
-	      echo "slang FAILED: $$params"; status=1; \
-	    fi; \
-	  done; \
+	for name in $(LINT_BUILDS); do \
+	  if [[ -f $(BUILD)/lint/$$name.result ]]; then \
+	    cat $(BUILD)/lint/$$name.result; \
+	    grep -q FAILED $(BUILD)/lint/$$name.result && status=1; \
+	  else \
+	    echo "lint FAILED: $$name left no result"; status=1; \
+	  fi; \
 	done; \
 	exit $$status
 

@@ -30,28 +30,49 @@ FORMAL_SIM_SOURCES_ft_queue := rtl/fmg_ram_1r1w.sv rtl/fmg_ft_queue.sv
 FORMAL_SIM_SOURCES_fft_reorder := rtl/fmg_ram_sp.sv rtl/fmg_fft_reorder.sv
 FORMAL_SIM_SOURCES_history := rtl/fmg_ram_sp.sv rtl/fmg_history.sv
 
-.PHONY: formal formal-proofs formal-sims
+FORMAL_JOBS ?= $(shell nproc)
+formal_name = $(subst :,_,$(patsubst %:,%,$(1)))
+FORMAL_NAMES := $(foreach proof,$(FORMAL_PROOFS),$(call formal_name,$(proof)))
+FORMAL_RESULTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_NAMES)))
+$(foreach proof,$(FORMAL_PROOFS),\
+  $(eval FORMAL_FOLDER_$(call formal_name,$(proof)) := $(word 1,$(subst :, ,$(proof))))\
+  $(eval FORMAL_TASK_$(call formal_name,$(proof)) := $(word 2,$(subst :, ,$(proof)))))
+
+.PHONY: formal formal-proofs formal-sims formal-force
 
 formal: formal-proofs formal-sims
 
-# A proof passes only on sby's PASS. FAIL, UNKNOWN, TIMEOUT and ERROR all fail.
+formal-force:
+
+# A proof passes only on sby's PASS. FAIL, UNKNOWN, TIMEOUT and ERROR all
+# fail, and so does a proof that left no result.
+$(FORMAL_BUILD)/%.result: formal-force
+	@mkdir -p $(FORMAL_BUILD)
+	@start=$$(date +%s); \
+	if (cd formal/$(FORMAL_FOLDER_$*) && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) \
+	    $(SBY) -f -d $(FORMAL_BUILD)/$* $(FORMAL_FOLDER_$*).sby $(FORMAL_TASK_$*)) \
+	    > $(FORMAL_BUILD)/$*.log 2>&1; then \
+	  result=PASS; \
+	else \
+	  result=FAIL; \
+	fi; \
+	echo "$$result: formal $* ($$(( $$(date +%s) - start )) s)" > $@
+
+# Proofs run side by side and are listed in the order above
 formal-proofs:
 	@mkdir -p $(FORMAL_BUILD)
+	@rm -f $(FORMAL_RESULTS)
+	@$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) $(FORMAL_RESULTS) || true
 	@status=0; \
-	for proof in $(FORMAL_PROOFS); do \
-	  folder=$${proof%%:*}; task=$${proof#*:}; \
-	  name=$$folder$${task:+_$$task}; \
-	  start=$$(date +%s); \
-	  if (cd formal/$$folder && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) \
-	      $(SBY) -f -d $(FORMAL_BUILD)/$$name $$folder.sby $$task) \
-	      > $(FORMAL_BUILD)/$$name.log 2>&1; then \
-	    result=PASS; \
-	  else \
-	    result=FAIL; status=1; \
-	    grep -E 'failed assertion|unreached cover|ERROR|TIMEOUT|UNKNOWN' \
-	      $(FORMAL_BUILD)/$$name.log | head -n 10; \
-	  fi; \
-	  echo "$$result: formal $$name ($$(( $$(date +%s) - start )) s)"; \
+	for name in $(FORMAL_NAMES); do \
+	  result=$$(cat $(FORMAL_BUILD)/$$name.result 2>/dev/null || echo "FAIL: formal $$name no result"); \
+	  case "$$result" in \
+	    PASS*) ;; \
+	    *) status=1; \
+	       grep -E 'failed assertion|unreached cover|ERROR|TIMEOUT|UNKNOWN' \
+	         $(FORMAL_BUILD)/$$name.log 2>/dev/null | head -n 10 ;; \
+	  esac; \
+	  echo "$$result"; \
 	done; \
 	exit $$status
 
