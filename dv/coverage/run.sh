@@ -8,8 +8,9 @@ cd "$root"
 export COV_BUILD=${COV_BUILD:-$root/build/cov}
 export VERILATOR=${VERILATOR:-/usr/local/bin/verilator}
 export COV_TIMEOUT=${COV_TIMEOUT:-600}
-build_jobs=${COV_BUILD_JOBS:-2}
-run_jobs=${COV_RUN_JOBS:-4}
+cores=$(nproc)
+build_jobs=${COV_BUILD_JOBS:-$((cores > 3 ? cores / 2 : 2))}
+run_jobs=${COV_RUN_JOBS:-$cores}
 python=${PYTHON:-python3}
 
 rm -rf "$COV_BUILD/runs"
@@ -186,7 +187,7 @@ $python dv/unit/corr/corr_reference.py "$COV_BUILD/vectors/corr" >/dev/null &&
     >/dev/null ||
   echo "FAIL: coverage_vectors generator failed" >>"$verdicts"
 
-# Builds, two at a time with two compile jobs each
+# Builds, each with two compile jobs
 build_one() {
   local name=$1
   shift 2

@@ -90,7 +90,7 @@ while IFS= read -r row; do
     continue
   fi
   printf '%s\0' "$row"
-done <"$build/rows.tsv" | xargs -0 -r -P "${MUTANT_JOBS:-6}" -I{} bash -c 'run_row "$1"' _ {}
+done <"$build/rows.tsv" | xargs -0 -r -P "${MUTANT_JOBS:-$(nproc)}" -I{} bash -c 'run_row "$1"' _ {}
 
 # Results go back into the table
 python3 - "$table" "$build/results.tsv" <<'EOF'
