@@ -193,8 +193,135 @@ def large_cases(part=0):
     ]
 
 
+# Top-level verification cases
+
+
+def matrix_cases():
+    return [
+        Case(
+            "matrix",
+            "single-stream matrix: SUI-1 at 10 and 30 dB, SUI-3 at 30 dB and 11 Msps at 1/4, 1/8 and 1/32",
+            [
+                stream(0, sui=1, snr_db=10.0, frames=2, cfo=0.1),
+                stream(1, sui=1, snr_db=30.0, frames=2, cfo=-0.3),
+                stream(2, sui=3, snr_db=30.0, frames=2, cfo=0.2),
+                stream(3, cp=64, rate=RATE_10MHZ, snr_db=25.0, frames=2, cfo=0.4),
+                stream(4, cp=32, rate=RATE_10MHZ, snr_db=25.0, frames=2, cfo=-0.1),
+                stream(5, cp=8, rate=RATE_10MHZ, snr_db=25.0, frames=2, cfo=0.6),
+            ],
+        ),
+        Case(
+            "restarts",
+            "two streams with six frames each for restarts in every state and inside bursts, one undisturbed",
+            [
+                stream(0, cp=32, snr_db=25.0, frames=6, cfo=0.15),
+                stream(1, cp=64, rate=RATE_10MHZ, snr_db=25.0, frames=6, cfo=-0.25),
+                stream(2, cp=16, snr_db=25.0, frames=4, cfo=0.3),
+            ],
+        ),
+        Case(
+            "late",
+            "one stream at 0.5 Msps, so every decision is ready after its release cycle",
+            [stream(0, rate=0.5e6, snr_db=30.0, frames=1, lead=300, cfo=0.1)],
+        ),
+        Case(
+            "sfo100",
+            "a 100 ppm digitizer clock error over a burst of 100 symbols",
+            [stream(0, snr_db=30.0, frames=1, sfo_ppm=100.0, config=StreamConfig(symbols=100))],
+        ),
+        Case(
+            "level_sweep",
+            "SUI-1 at 30 dB with stream levels from full scale down in 9 dB steps",
+            [stream(tid, sui=1, snr_db=30.0, gain=2.0 ** (-1.5 * tid), cfo=0.05 * tid) for tid in range(8)],
+        ),
+        Case(
+            "sui6",
+            "SUI-6 with its standard tap powers, so the first path is the strongest",
+            [
+                stream(0, cp=32, sui=6, snr_db=25.0, frames=3),
+                stream(1, cp=64, rate=RATE_10MHZ, sui=6, snr_db=25.0, frames=3),
+            ],
+        ),
+        Case(
+            "random8",
+            "eight streams with random prefix, rate, channel, SNR, CFO, level and fine-timing settings",
+            random_streams(8, 81000),
+        ),
+    ]
+
+
+def random_streams(count, seed):
+    rng = np.random.default_rng(seed)
+    streams = []
+    for tid in range(count):
+        config = StreamConfig(
+            alpha_shift=int(rng.integers(0, 4)),
+            lam=int(rng.integers(16, 64)),
+            search_half=int(rng.integers(16, 33)),
+            xcorr_early=int(rng.integers(16, 49)),
+        )
+        cp = int(rng.choice((64, 32, 16, 8)))
+        next_cp = int(rng.choice((64, 32, 16, 8))) if tid % 4 == 3 else None
+        streams.append(
+            stream(
+                tid,
+                cp=cp,
+                rate=RATE_10MHZ if rng.integers(0, 2) else RATE_7MHZ,
+                frames=2,
+                config=config,
+                next_cp=next_cp,
+                sui=int(rng.integers(0, 4)),
+                snr_db=float(rng.uniform(15.0, 30.0)),
+                cfo=float(rng.uniform(-1.5, 1.5)),
+                gain=float(2.0 ** rng.uniform(-2.0, 0.0)),
+                seed=seed + tid,
+            )
+        )
+    return streams
+
+
+def matrix_large_cases(part=0):
+    seed = 70000 + 1000 * part
+    return [
+        Case(
+            "random32",
+            "32 streams with random prefix, rate, channel, SNR, CFO, level and fine-timing settings",
+            random_streams(32, 82000),
+            large=True,
+        ),
+        Case(
+            "aligned32_far",
+            "32 aligned streams at 11 Msps and 1/4 prefix at the largest search and early reach",
+            [
+                stream(
+                    tid,
+                    cp=64,
+                    rate=RATE_10MHZ,
+                    snr_db=25.0,
+                    gap_jitter=0,
+                    cycle_offset=0,
+                    seed=seed + tid,
+                    config=StreamConfig(search_half=32, xcorr_early=48),
+                )
+                for tid in range(32)
+            ],
+            large=True,
+        ),
+        Case(
+            "target_nodrop",
+            "32 streams at 11 Msps, 1/32 prefix, 20 frames each of FCH and one symbol (one part of the no-drop run)",
+            [
+                stream(tid, cp=8, rate=RATE_10MHZ, snr_db=20.0, frames=20, seed=seed + tid, config=StreamConfig(symbols=2))
+                for tid in range(32)
+            ],
+            large=True,
+        ),
+    ]
+
+
 def all_cases(part=0):
-    return {case.name: case for case in small_cases() + large_cases(part)}
+    cases = small_cases() + large_cases(part) + matrix_cases() + matrix_large_cases(part)
+    return {case.name: case for case in cases}
 
 
 def settings(case, datas, beats, drops, results):
