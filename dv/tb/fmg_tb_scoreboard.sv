@@ -49,35 +49,51 @@ module fmg_tb_scoreboard
     longint unsigned to;
   } disturbance_t;
 
-  exp_frame_t      exp_frames                 [NUM_SLOTS] [$];
-  exp_symbol_t     exp_symbols                [NUM_SLOTS] [$];
-  exp_carrier_t    exp_carriers               [NUM_SLOTS] [$];
-  int unsigned     truth_cp                   [NUM_SLOTS] [int unsigned];
-  disturbance_t    disturbances               [NUM_SLOTS] [$];
+  exp_frame_t      exp_frames                  [NUM_SLOTS] [$];
+  exp_symbol_t     exp_symbols                 [NUM_SLOTS] [$];
+  exp_carrier_t    exp_carriers                [NUM_SLOTS] [$];
+  int unsigned     truth_cp                    [NUM_SLOTS] [int unsigned];
+  disturbance_t    disturbances                [NUM_SLOTS] [$];
 
   // Case cycle zero in testbench cycles
   longint unsigned case_base = 0;
 
   // End of the frame an extra FRAME occupies the stream with, in sample positions
-  longint          busy_until                 [NUM_SLOTS];
+  longint          busy_until                  [NUM_SLOTS];
 
   // Off for a stream that lost samples, whose log positions are then not its indices
-  bit              check_own_latency          [NUM_SLOTS];
+  bit              check_own_latency           [NUM_SLOTS];
+
+  // Every decision of the case is due before it is ready
+  bit              late_expected = 1'b0;
+
+  // The frame after a restart inside a burst must be found
+  bit              strict_after_restart = 1'b0;
+
+  // Restarts that can discard a found frame's pending FRAME header, so the frame
+  // count may run ahead of the FRAME records by one for each
+  longint unsigned header_drops                [NUM_SLOTS] [$];
 
   // Results
   int unsigned     frames_matched = 0;
   int unsigned     frames_optional_missed = 0;
   int unsigned     frames_extra = 0;
+  int unsigned     frames_cut = 0;
   int unsigned     starts_unbounded = 0;
   int unsigned     symbols_compared = 0;
   int unsigned     symbols_other_window = 0;
-  int unsigned     symbols_missing            [NUM_SLOTS];
+  int unsigned     symbols_missing             [NUM_SLOTS];
   int unsigned     latency_checked = 0;
   int unsigned     start_error_max = 0;
   int unsigned     cfo_error_max = 0;
   real             carrier_rms_max = 0.0;
+  real             carrier_rms_stream          [NUM_SLOTS];
+  real             carrier_peak_stream         [NUM_SLOTS];
 
   initial begin
+    late_expected = $test$plusargs("late_expected");
+    foreach (carrier_rms_stream[s]) carrier_rms_stream[s] = 0.0;
+    foreach (carrier_peak_stream[s]) carrier_peak_stream[s] = 0.0;
     foreach (symbols_missing[s]) symbols_missing[s] = 0;
     foreach (check_own_latency[s]) check_own_latency[s] = 1'b1;
     foreach (busy_until[s]) busy_until[s] = -1;
@@ -234,6 +250,16 @@ module fmg_tb_scoreboard
     disturbances[stream].push_back(d);
   endfunction
 
+  function automatic void add_header_drop(int unsigned stream, longint unsigned from);
+    header_drops[stream].push_back(from);
+  endfunction
+
+  function automatic int unsigned header_drops_before(int unsigned stream, longint unsigned limit);
+    int unsigned count = 0;
+    foreach (header_drops[stream][i]) if (header_drops[stream][i] < limit) count++;
+    return count;
+  endfunction
+
   function automatic int unsigned expected_frames(int unsigned stream);
     return exp_frames[stream].size();
   endfunction
@@ -264,6 +290,24 @@ module fmg_tb_scoreboard
     return 1'b0;
   endfunction
 
+  // A restart or reset after a frame's first sample and before its decision
+  // changes what the block measures, so such a frame is not held to the model
+  function automatic bit frame_cut(int unsigned stream, exp_frame_t f);
+    longint position = position_of_time(stream, f.start_time);
+    longint decided = position + 2 * longint'(SYMBOL_LENGTH + f.cp) + 64;
+    longint unsigned first_cycle;
+    longint unsigned decided_cycle;
+
+    if (position < 0 || f.cp == 0) return 1'b0;
+    first_cycle = sent_cycle[stream][position];
+    if (decided >= longint'(sent_cycle[stream].size())) decided_cycle = sent_cycle[stream][$];
+    else decided_cycle = sent_cycle[stream][decided];
+    foreach (disturbances[stream][i])
+    if (disturbances[stream][i].from > first_cycle && disturbances[stream][i].from <= decided_cycle)
+      return 1'b1;
+    return 1'b0;
+  endfunction
+
   // A frame the model does not know may be found on what follows a disturbance,
   // such as the symbols of a frame whose preamble went by during a reset
   function automatic bit after_disturbance(int unsigned stream, longint position);
@@ -284,7 +328,7 @@ module fmg_tb_scoreboard
       busy_until[stream] = position + (symbols + 3) * (SYMBOL_LENGTH + CP_MAX);
 
       // The stream searches again inside whatever follows, so the reach extends
-      if (busy_until[stream] < longint'(sent_cycle[stream].size()))
+      if (!strict_after_restart && busy_until[stream] < longint'(sent_cycle[stream].size()))
         add_disturbance(stream, sent_cycle[stream][position],
                         sent_cycle[stream][busy_until[stream]]);
       $display("INFO: stream %0d FRAME at sample %0d follows a reset or restart", stream, position);
@@ -379,6 +423,8 @@ module fmg_tb_scoreboard
     end
     rms = counted == 0 ? 0.0 : $sqrt(sum_squares / real'(2 * counted));
     if (rms > carrier_rms_max) carrier_rms_max = rms;
+    if (rms > carrier_rms_stream[stream]) carrier_rms_stream[stream] = rms;
+    if (peak > carrier_peak_stream[stream]) carrier_peak_stream[stream] = peak;
     if ((rms > CARRIER_RMS_BOUND || peak > CARRIER_PEAK_BOUND) && $test$plusargs("dump_carriers"))
       for (int unsigned n = 0; n < NUM_USED; n++) begin
         automatic data_beat_t   beat = data_beat_t'(out_data[stream][base+n/2]);
@@ -417,6 +463,10 @@ module fmg_tb_scoreboard
     longint unsigned release_cycle = 0;
 
     frames_matched++;
+    if (frame_cut(stream, f)) begin
+      frames_cut++;
+      return;
+    end
     if (abs_diff(position, model_position) > start_error_max)
       start_error_max = abs_diff(position, model_position);
     if (f.peak_margin <= PEAK_MARGIN_MIN || f.arrival_margin <= ARRIVAL_MARGIN_MIN)
@@ -430,8 +480,11 @@ module fmg_tb_scoreboard
     if (position == model_position && abs_diff(header.frac, f.frac) > FRAC_BOUND)
       error($sformatf("%s: frac %0d, model %0d", tag, int'(header.frac), f.frac));
 
-    if (header.quality.far_path) error($sformatf("%s: far set", tag));
-    if (header.quality.late) error($sformatf("%s: late set", tag));
+    if (header.quality.far_path && !model_quality.far_path)
+      error($sformatf("%s: far set, the model has it clear", tag));
+    if (position == model_position && !header.quality.far_path && model_quality.far_path)
+      error($sformatf("%s: far clear, the model sets it", tag));
+    if (header.quality.late && !late_expected) error($sformatf("%s: late set", tag));
     if (position == model_position && header.quality.low_metric != model_quality.low_metric)
       error($sformatf(
             "%s: low %0d, model %0d", tag, int'(header.quality.low_metric), model_quality.low_metric
@@ -439,13 +492,22 @@ module fmg_tb_scoreboard
     if (position == model_position && abs_diff(header.quality.metric, model_quality.metric) > 1)
       error($sformatf(
             "%s: metric %0d, model %0d", tag, int'(header.quality.metric), model_quality.metric));
-    if (header.frame_count != FRAME_COUNT_W'(frames_before(stream, got)))
+    if (header.frame_count < FRAME_COUNT_W'(frames_before(
+            stream, got
+        )) || header.frame_count > FRAME_COUNT_W'(frames_before(
+            stream, got
+        ) + header_drops_before(
+            stream, record.first_valid
+        )))
       error($sformatf(
-            "%s: frame count %0d, expected %0d",
+            "%s: frame count %0d, expected %0d (plus up to %0d dropped headers)",
             tag,
             int'(header.frame_count),
             frames_before(
                 stream, got
+            ),
+            header_drops_before(
+                stream, record.first_valid
             )
             ));
     if (header.reserved != '0) error($sformatf("%s: reserved bits %h", tag, int'(header.reserved)));
@@ -479,7 +541,17 @@ module fmg_tb_scoreboard
         end
       end
     end
-    if (release_cycle != 0) begin
+    if (release_cycle != 0 && late_expected) begin
+      // A late decision leaves as soon as it is ready, after its release cycle
+      if (!header.quality.late || record.first_valid <= release_cycle)
+        error($sformatf(
+              "%s: FRAME valid in cycle %0d, late %0d, due in %0d",
+              tag,
+              record.first_valid,
+              header.quality.late,
+              release_cycle
+              ));
+    end else if (release_cycle != 0) begin
       if (record.first_valid < release_cycle)
         error($sformatf(
               "%s: FRAME valid in cycle %0d, %0d cycles before its release",
@@ -540,6 +612,7 @@ module fmg_tb_scoreboard
         if (!optional) error($sformatf("%s: %0d data beats", symbol_tag, data_count(stream, i)));
         continue;
       end
+      if (frame_cut(stream, f)) continue;
       for (int unsigned j = 0; j < f.num_symbols; j++) begin
         if (exp_symbols[stream][f.first_symbol+j].symbol == symbol.symbol) found = j;
       end
@@ -607,7 +680,8 @@ module fmg_tb_scoreboard
       end
 
       // A frame the stream was too busy to see after an extra one is optional
-      optional = frame_optional(stream, f, symbols, drain) || model_position < busy_until[stream];
+      optional = frame_optional(stream, f, symbols, drain) ||
+          (!strict_after_restart && model_position < busy_until[stream]);
 
       if (matched) begin
         check_frame_header(stream, got, f, optional, tag);
