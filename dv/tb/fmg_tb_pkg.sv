@@ -34,6 +34,14 @@ package fmg_tb_pkg;
   localparam logic [15:0] STREAM_STATE = 16'h000C;
   localparam logic [15:0] STREAM_COUNTER = 16'h0040;
 
+  // STATE field values
+  localparam logic [2:0] STATE_IDLE = 3'd0;
+  localparam logic [2:0] STATE_SEARCH = 3'd1;
+  localparam logic [2:0] STATE_PLATEAU = 3'd2;
+  localparam logic [2:0] STATE_WAIT_B = 3'd3;
+  localparam logic [2:0] STATE_JOB = 3'd4;
+  localparam logic [2:0] STATE_TRACK = 3'd5;
+
   localparam logic [31:0] CONFIG_RESET = 32'h2020_2114;
   localparam logic [31:0] THRESHOLD_RESET = 32'h4000_6000;
   localparam logic [31:0] PLACEMENT_RESET = 32'h0004_0402;

@@ -351,13 +351,16 @@ module fmg_tb_top
 
   task automatic configure_streams();
     logic [31:0] mask = '0;
+    logic [31:0] placement;
+    int unsigned far_reach;
     for (int unsigned s = 0; s < NUM_STREAMS; s++) begin
       if (!stream_used[s]) continue;
+      placement = 32'(setting("placement", s, PLACEMENT_RESET));
+      if ($value$plusargs("far_reach=%d", far_reach)) placement[31:24] = 8'(far_reach);
       u_apb.apb_write(stream_addr(s, STREAM_CONFIG), 32'(setting("config", s, CONFIG_RESET)));
       u_apb.apb_write(stream_addr(s, STREAM_THRESHOLD), 32'(setting("threshold", s, THRESHOLD_RESET
                       )));
-      u_apb.apb_write(stream_addr(s, STREAM_PLACEMENT), 32'(setting("placement", s, PLACEMENT_RESET
-                      )));
+      u_apb.apb_write(stream_addr(s, STREAM_PLACEMENT), placement);
       mask[s] = 1'b1;
     end
     u_apb.apb_write(REG_IRQ_ENABLE, IRQ_FRAME_FOUND);
@@ -483,6 +486,268 @@ module fmg_tb_top
     $display("INFO: stream %0d RESTART written in cycle %0d", restart_target, cycle);
   endtask
 
+
+  // Input FIFO fill by the ingress rules, used only to time a disable
+  int unsigned fifo_fill          [NUM_SLOTS];
+  bit          disabled_in_traffic[NUM_SLOTS];
+
+  always @(posedge clk) begin
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      automatic int unsigned fill = fifo_fill[s];
+      if (in_reset || cycle < accept_from) begin
+        fill = 0;
+      end else begin
+        if ((cycle - accept_from) % NUM_SLOTS == s && fill != 0) fill--;
+        if (s_axis_tvalid && s_axis_tid == STREAM_W'(s) && enable_mask[s] &&
+            fifo_fill[s] < INPUT_FIFO_DEPTH)
+          fill++;
+      end
+      fifo_fill[s] = fill;
+    end
+  end
+
+  // Disable a stream for a while and enable it again, which restarts it
+  task automatic disable_for(input int unsigned stream, input int unsigned hold);
+    longint unsigned from = cycle;
+    write_enable(enable_mask & ~(32'(1) << stream));
+    disabled_in_traffic[stream] = 1'b1;
+    repeat (hold) @(posedge clk);
+    write_enable(enable_mask | (32'(1) << stream));
+    u_scoreboard.add_disturbance(stream, from, cycle + NUM_SLOTS);
+    disturbed = 1'b1;
+    $display("INFO: stream %0d disabled in cycle %0d, enabled again in cycle %0d", stream, from,
+             cycle);
+  endtask
+
+  // Restart in every state
+
+  localparam int unsigned STATE_RESTARTS = 5;
+  localparam logic [2:0] RESTART_ORDER[STATE_RESTARTS] = '{
+      STATE_SEARCH,
+      STATE_PLATEAU,
+      STATE_WAIT_B,
+      STATE_JOB,
+      STATE_TRACK
+  };
+  localparam longint unsigned STATE_RESTART_SPACING = 20_000;
+
+  int              state_stream = -1;
+  int unsigned     state_step = 0;
+  longint unsigned state_not_before = 0;
+
+  task automatic restart_in_state();
+    logic [31:0] value;
+    longint unsigned from;
+
+    u_apb.apb_read(stream_addr(state_stream, STREAM_STATE), value);
+    if (value[2:0] != RESTART_ORDER[state_step]) return;
+
+    // A decision reaches the stream only in its slot. We read STATE again late in
+    // the round and restart before the next slot, so the restart meets the
+    // decision in flight rather than a found frame.
+    if (value[2:0] == STATE_JOB) begin
+      while ((cycle + 1 - accept_from) % NUM_SLOTS != (state_stream + 24) % NUM_SLOTS)
+      @(posedge clk);
+      u_apb.apb_read(stream_addr(state_stream, STREAM_STATE), value);
+      if (value[2:0] != STATE_JOB) return;
+    end
+
+    // Only a tracking stream can have a found frame whose FRAME header still waits
+    if (value[2:0] == STATE_TRACK) u_scoreboard.add_header_drop(state_stream, cycle);
+    from = cycle;
+    restart_stream(state_stream);
+    u_scoreboard.add_disturbance(state_stream, from, cycle + NUM_SLOTS);
+    disturbed = 1'b1;
+    $display("INFO: stream %0d in state %0d restarted in cycle %0d", state_stream, value[2:0],
+             from);
+
+    // Applied within a round, back in search with the next epoch
+    repeat (2 * NUM_SLOTS) @(posedge clk);
+    u_apb.apb_read(stream_addr(state_stream, STREAM_STATE), value);
+    if (value[2:0] != STATE_SEARCH || value[11:8] != epoch[state_stream])
+      error($sformatf(
+            "stream %0d STATE %h two rounds after a restart, expected search in epoch %0d",
+            state_stream,
+            value,
+            epoch[state_stream]
+            ));
+    state_step++;
+    state_not_before = cycle + STATE_RESTART_SPACING;
+  endtask
+
+  // Restarts inside bursts, after the FRAME, on the header of symbol 1 and in
+  // symbol 2, in the first, third and fifth burst of the stream
+
+  localparam int unsigned BURST_RESTARTS = 3;
+  localparam int unsigned BURST_DELAY[BURST_RESTARTS] = '{2, 1, 150};
+
+  int              burst_stream = -1;
+  int unsigned     burst_step = 0;
+  int unsigned     burst_seen = 0;
+  int unsigned     burst_frames = 0;
+  longint unsigned burst_due = 0;
+
+  function automatic void watch_burst();
+    while (burst_due == 0 && burst_step < BURST_RESTARTS &&
+           burst_seen < out_records[burst_stream].size()) begin
+      automatic out_record_t record = out_records[burst_stream][burst_seen];
+      automatic symbol_header_t header = symbol_header_t'(record.header);
+      automatic bit trigger = 1'b0;
+      burst_seen++;
+      if (record.kind == REC_FRAME) burst_frames++;
+      if (burst_frames != 2 * burst_step + 1) continue;
+      if (burst_step == 0) trigger = record.kind == REC_FRAME;
+      else trigger = record.kind == REC_SYMBOL && header.symbol == 8'(burst_step);
+      if (trigger) burst_due = cycle + BURST_DELAY[burst_step];
+    end
+  endfunction
+
+  task automatic restart_in_burst();
+    longint unsigned from = cycle;
+    restart_stream(burst_stream);
+    u_scoreboard.add_disturbance(burst_stream, from, cycle + NUM_SLOTS);
+    disturbed = 1'b1;
+    $display("INFO: stream %0d restarted inside burst %0d in cycle %0d", burst_stream,
+             burst_frames, from);
+    burst_step++;
+    burst_due = 0;
+  endtask
+
+  // Reset with a beat of a stream in use in the first cycle that takes input,
+  // preferably right behind a beat in the last ignored cycle
+  function automatic longint unsigned edge_beat_cycle(longint unsigned after);
+    longint first = -1;
+    foreach (u_channelizer.beat_cycle[k]) begin
+      automatic int unsigned tid = u_channelizer.beat_tid[k];
+      if (u_channelizer.beat_cycle[k] < after || tid >= NUM_STREAMS || !stream_used[tid]) continue;
+      if (first < 0) first = k;
+      if (k > 0 && u_channelizer.beat_cycle[k-1] + 1 == u_channelizer.beat_cycle[k])
+        return u_channelizer.beat_cycle[k];
+      if (k > first + 2000) break;
+    end
+    return first < 0 ? after : u_channelizer.beat_cycle[first];
+  endfunction
+
+  function automatic int unsigned beats_in_cycle(longint unsigned at);
+    int unsigned count = 0;
+    for (int unsigned s = 0; s < NUM_STREAMS; s++)
+    foreach (sent_cycle[s][i]) if (sent_cycle[s][i] == at) count++;
+    return count;
+  endfunction
+
+  // Register traffic at random
+
+  localparam int unsigned RANDOM_GAP_MIN = 2_000;
+  localparam int unsigned RANDOM_GAP_MAX = 12_000;
+
+  bit                     random_traffic = 1'b0;
+  int unsigned            random_disturb_limit = 0;
+  int unsigned            random_disturbed = 0;
+  bit                     random_touched           [NUM_SLOTS];
+  longint unsigned        random_due = 0;
+  logic            [31:0] counter_seen             [NUM_SLOTS] [NUM_COUNTERS];
+
+  initial begin
+    foreach (fifo_fill[s]) fifo_fill[s] = 0;
+    foreach (disabled_in_traffic[s]) disabled_in_traffic[s] = 1'b0;
+    foreach (counter_seen[s, c]) counter_seen[s][c] = '0;
+    foreach (random_touched[s]) random_touched[s] = 1'b0;
+  end
+
+  task automatic random_action();
+    int unsigned stream = $urandom_range(NUM_STREAMS - 1);
+    int unsigned action = $urandom_range(99);
+    logic [31:0] value;
+    counter_e counter = counter_e'($urandom_range(NUM_COUNTERS - 1));
+
+    random_due = cycle + $urandom_range(RANDOM_GAP_MAX, RANDOM_GAP_MIN);
+    if (action < 50) begin
+      // Counters only grow between writes
+      u_apb.apb_read(counter_addr(stream, counter), value);
+      if (value < counter_seen[stream][counter])
+        error($sformatf(
+              "stream %0d counter %0d went from %0d to %0d",
+              stream,
+              counter,
+              counter_seen[stream][counter],
+              value
+              ));
+      counter_seen[stream][counter] = value;
+    end else if (action < 65) begin
+      u_apb.apb_read(stream_addr(stream, STREAM_STATE), value);
+      if (value[2:0] > STATE_TRACK || (!stream_used[stream] && value[2:0] != STATE_IDLE))
+        error($sformatf("stream %0d STATE %h", stream, value));
+    end else if (action < 75) begin
+      u_apb.apb_read(REG_IRQ_STATUS, value);
+      u_apb.apb_write(stream_addr(stream, STREAM_THRESHOLD), 32'(setting(
+                      "threshold", stream, THRESHOLD_RESET)));
+    end else if (stream_used[stream] && !has_setting(
+            "config_next", stream
+        ) && (random_touched[stream] || random_disturbed < random_disturb_limit)) begin
+      // A prefix-change stream is left alone, because its CONFIG write waits for its first FRAME
+      if (!random_touched[stream]) random_disturbed++;
+      random_touched[stream] = 1'b1;
+      u_scoreboard.add_header_drop(stream, cycle);
+      if (action < 90) begin
+        restart_stream(stream);
+        u_scoreboard.add_disturbance(stream, cycle, cycle + NUM_SLOTS);
+        disturbed = 1'b1;
+        $display("INFO: stream %0d restarted at random in cycle %0d", stream, cycle);
+      end else begin
+        disable_for(stream, $urandom_range(2000, 100));
+      end
+    end
+  endtask
+
+  // Symbol slips between consecutive windows of a frame, from the model or the records
+  function automatic int unsigned model_slips(int unsigned stream);
+    int unsigned slips = 0;
+    foreach (u_scoreboard.exp_frames[stream][n]) begin
+      automatic int unsigned first = u_scoreboard.exp_frames[stream][n].first_symbol;
+      automatic longint period = SYMBOL_LENGTH + longint'(u_scoreboard.exp_frames[stream][n].cp);
+      for (int unsigned j = 1; j < u_scoreboard.exp_frames[stream][n].num_symbols; j++) begin
+        automatic
+        longint
+        step = position_of_time(
+            stream, u_scoreboard.exp_symbols[stream][first+j].start_time
+        ) - position_of_time(
+            stream, u_scoreboard.exp_symbols[stream][first+j-1].start_time
+        );
+        slips += int'(step > period ? step - period : period - step);
+      end
+    end
+    return slips;
+  endfunction
+
+  function automatic int unsigned record_slips(int unsigned stream, int unsigned cp);
+    int unsigned slips = 0;
+    longint previous = -1;
+    foreach (out_records[stream][i]) begin
+      automatic symbol_header_t header = symbol_header_t'(out_records[stream][i].header);
+      automatic longint window;
+      if (out_records[stream][i].kind == REC_FRAME) begin
+        previous = -1;
+        continue;
+      end
+      window = position_of_time(stream, header.start_time);
+      if (previous >= 0) begin
+        automatic longint step = window - previous - longint'(SYMBOL_LENGTH + cp);
+        slips += int'(step < 0 ? -step : step);
+      end
+      previous = window;
+    end
+    return slips;
+  endfunction
+
+  function automatic int unsigned late_frames(int unsigned stream);
+    int unsigned count = 0;
+    foreach (out_records[stream][i]) begin
+      automatic frame_header_t header = frame_header_t'(out_records[stream][i].header);
+      if (out_records[stream][i].kind == REC_FRAME && header.quality.late) count++;
+    end
+    return count;
+  endfunction
+
   // End of traffic and final checks
 
   task automatic drain_and_check();
@@ -543,17 +808,29 @@ module fmg_tb_top
         if (out_records[s][i].kind == REC_FRAME) frames_seen++;
         else symbols_seen++;
       end
-      if (counters[CNT_FRAMES] != frames_seen)
+      if (counters[CNT_FRAMES] < frames_seen ||
+          counters[CNT_FRAMES] > frames_seen + u_scoreboard.header_drops_before(
+              s, cycle
+          ))
         error($sformatf(
-              "stream %0d: FRAMES %0d, FRAME records %0d", s, counters[CNT_FRAMES], frames_seen));
+              "stream %0d: FRAMES %0d, FRAME records %0d, restarts that may drop one %0d",
+              s,
+              counters[CNT_FRAMES],
+              frames_seen,
+              u_scoreboard.header_drops_before(
+                  s, cycle
+              )
+              ));
+      // A record discarded as stale may have been counted when it was made
       if (counters[CNT_SYMBOLS] < symbols_seen ||
-          counters[CNT_SYMBOLS] > symbols_seen + counters[CNT_DROPPED])
+          counters[CNT_SYMBOLS] > symbols_seen + counters[CNT_DROPPED] + counters[CNT_STALE])
         error($sformatf(
-              "stream %0d: SYMBOLS %0d, SYMBOL records %0d, DROPPED %0d",
+              "stream %0d: SYMBOLS %0d, SYMBOL records %0d, DROPPED %0d, STALE %0d",
               s,
               counters[CNT_SYMBOLS],
               symbols_seen,
-              counters[CNT_DROPPED]
+              counters[CNT_DROPPED],
+              counters[CNT_STALE]
               ));
       if (ready_always && (counters[CNT_DROPPED] != 0 || counters[CNT_STALLED] != 0))
         error($sformatf(
@@ -562,7 +839,44 @@ module fmg_tb_top
               counters[CNT_DROPPED],
               counters[CNT_STALLED]
               ));
-      if (counters[CNT_LATE] != 0) error($sformatf("stream %0d: LATE %0d", s, counters[CNT_LATE]));
+      if (u_scoreboard.late_expected) begin
+        if (counters[CNT_LATE] != late_frames(s) || late_frames(s) != frames_seen)
+          error($sformatf(
+                "stream %0d: LATE %0d, late FRAME records %0d of %0d",
+                s,
+                counters[CNT_LATE],
+                late_frames(
+                    s
+                ),
+                frames_seen
+                ));
+      end else if (counters[CNT_LATE] != 0) begin
+        error($sformatf("stream %0d: LATE %0d", s, counters[CNT_LATE]));
+      end
+      if (counters[CNT_FLUSHED] != 0 && !disabled_in_traffic[s])
+        error($sformatf(
+              "stream %0d: FLUSHED %0d but never disabled in traffic", s, counters[CNT_FLUSHED]));
+      if (s == flush_stream && counters[CNT_FLUSHED] == 0)
+        error($sformatf("stream %0d: disabled with samples queued, FLUSHED 0", s));
+      if (s == state_stream && counters[CNT_STALE] == 0)
+        error($sformatf("stream %0d: restarted in JOB, STALE 0", s));
+      if (check_slips && stream_used[s] && u_scoreboard.exp_frames[s].size() != 0) begin
+        automatic int unsigned cp = u_scoreboard.exp_frames[s][0].cp;
+        $display("INFO: stream %0d slips: SLIPS %0d, records %0d, model %0d", s,
+                 counters[CNT_SLIPS], record_slips(s, cp), model_slips(s));
+        if (counters[CNT_SLIPS] != record_slips(s, cp) || record_slips(s, cp) != model_slips(s))
+          error($sformatf(
+                "stream %0d: SLIPS %0d, slips in the records %0d, model %0d",
+                s,
+                counters[CNT_SLIPS],
+                record_slips(
+                    s, cp
+                ),
+                model_slips(
+                    s
+                )
+                ));
+      end
       if (stream_used[s] && !disturbed) begin
         automatic longint unsigned model_overflow = setting("overflow", s, 0);
         automatic longint unsigned model_false = setting("false", s, 0);
@@ -594,15 +908,37 @@ module fmg_tb_top
     end
 
     $display(
-        "INFO: frames matched %0d of %0d (%0d optional missed, %0d extra, %0d without a start bound)",
+        "INFO: frames matched %0d of %0d (%0d optional missed, %0d extra, %0d without a start bound, %0d cut by a restart)",
         u_scoreboard.frames_matched, required_frames, u_scoreboard.frames_optional_missed,
-        u_scoreboard.frames_extra, u_scoreboard.starts_unbounded);
+        u_scoreboard.frames_extra, u_scoreboard.starts_unbounded, u_scoreboard.frames_cut);
     $display("INFO: symbols compared %0d, in another window %0d, latency checked %0d",
              u_scoreboard.symbols_compared, u_scoreboard.symbols_other_window,
              u_scoreboard.latency_checked);
     $display("INFO: start error max %0d, cfo error max %0d LSB, carrier error max %0.1f LSB RMS",
              u_scoreboard.start_error_max, u_scoreboard.cfo_error_max,
              u_scoreboard.carrier_rms_max);
+    for (int unsigned s = 0; s < NUM_STREAMS; s++) begin
+      if (stream_used[s])
+        $display(
+            "INFO: stream %0d carrier error max %0.1f LSB RMS, %0.1f LSB peak",
+            s,
+            u_scoreboard.carrier_rms_stream[s],
+            u_scoreboard.carrier_peak_stream[s]
+        );
+    end
+    if (state_stream >= 0 && state_step != STATE_RESTARTS)
+      error($sformatf(
+            "stream %0d never reached state %0d for its restart",
+            state_stream,
+            RESTART_ORDER[state_step]
+            ));
+    if (burst_stream >= 0 && burst_step != BURST_RESTARTS)
+      error(
+          $sformatf(
+          "stream %0d: %0d of %0d restarts inside bursts", burst_stream, burst_step, BURST_RESTARTS
+          ));
+    if (flush_stream >= 0 && !disabled_in_traffic[flush_stream])
+      error($sformatf("stream %0d never had samples queued to flush", flush_stream));
     if (required_frames == 0) begin
       for (int unsigned s = 0; s < NUM_STREAMS; s++) begin
         if (stream_used[s] && setting("frames", s, 1) != 0)
@@ -613,6 +949,9 @@ module fmg_tb_top
   endtask
 
   // Test sequence
+
+  int flush_stream = -1;
+  bit check_slips = 1'b0;
 
   task automatic configure_sink();
     string mode;
@@ -652,6 +991,7 @@ module fmg_tb_top
     bit reset_pending;
     bit record_reset_pending;
     bit config_pending[NUM_SLOTS];
+    bit reset_at_edge;
 
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("case=%s", case_path));
@@ -684,6 +1024,20 @@ module fmg_tb_top
     record_reset_pending = $test$plusargs("reset_in_record");
     if (reset_pending && !$value$plusargs("reset_at=%d", reset_at))
       reset_at = default_reset_cycle();
+    reset_at_edge = $test$plusargs("reset_edge");
+    if (reset_at_edge) begin
+      // Reset starts so that the first cycle taking input holds a case beat
+      reset_pending = 1'b1;
+      reset_at = edge_beat_cycle(default_reset_cycle()) - RESET_CYCLES - RESET_RELEASE_CYCLES;
+    end
+    if (!$value$plusargs("flush=%d", flush_stream)) flush_stream = -1;
+    if (!$value$plusargs("restart_states=%d", state_stream)) state_stream = -1;
+    if (!$value$plusargs("restart_burst=%d", burst_stream)) burst_stream = -1;
+    check_slips = $test$plusargs("check_slips");
+    u_scoreboard.strict_after_restart = burst_stream >= 0;
+    state_not_before = traffic_base + 5000;
+    random_traffic = $value$plusargs("random_traffic=%d", random_disturb_limit);
+    random_due = traffic_base + RANDOM_GAP_MIN;
     if ($value$plusargs("restart=%d", restart_number)) plan_restart(restart_number);
     foreach (config_pending[s]) config_pending[s] = stream_used[s] && has_setting("config_next", s);
 
@@ -696,7 +1050,27 @@ module fmg_tb_top
       if (reset_pending && cycle + 1 >= traffic_base + reset_at) begin
         reset_pending = 1'b0;
         reset_in_traffic();
+        if (reset_at_edge) begin
+          if (accept_from != traffic_base + reset_at + RESET_CYCLES + RESET_RELEASE_CYCLES)
+            error($sformatf(
+                  "reset took input from cycle %0d, planned %0d",
+                  accept_from,
+                  traffic_base + reset_at + RESET_CYCLES + RESET_RELEASE_CYCLES
+                  ));
+          $display("INFO: beats in the first cycle taking input %0d, in the cycle before %0d",
+                   beats_in_cycle(accept_from), beats_in_cycle(accept_from - 1));
+        end
       end
+      if (flush_stream >= 0 && !disabled_in_traffic[flush_stream] &&
+          cycle > traffic_base + 1000 && fifo_fill[flush_stream] >= 2)
+        disable_for(flush_stream, 4 * NUM_SLOTS);
+      if (state_stream >= 0 && state_step < STATE_RESTARTS && cycle >= state_not_before)
+        restart_in_state();
+      if (burst_stream >= 0) begin
+        watch_burst();
+        if (burst_due != 0 && cycle + 1 >= burst_due) restart_in_burst();
+      end
+      if (random_traffic && cycle >= random_due) random_action();
       if (restart_slot != 0 && cycle + 18 >= restart_slot) begin
         restart_slot = 0;
         restart_ahead();
