@@ -243,6 +243,14 @@ def matrix_cases():
             ],
         ),
         Case(
+            "aligned8",
+            "eight streams at 11 Msps with frames aligned to the same sample, so their jobs queue together",
+            [
+                stream(tid, cp=32, rate=RATE_10MHZ, snr_db=25.0, frames=2, gap_jitter=0, cycle_offset=0, seed=83000 + tid)
+                for tid in range(8)
+            ],
+        ),
+        Case(
             "random8",
             "eight streams with random prefix, rate, channel, SNR, CFO, level and fine-timing settings",
             random_streams(8, 81000),

@@ -613,6 +613,50 @@ module fmg_tb_top
     burst_due = 0;
   endtask
 
+  // Restart on a slip: right after the first SYMBOL header whose fraction
+  // calls one, while the slip may still wait for its window
+  int          slip_stream = -1;
+  int unsigned slip_seen = 0;
+
+  task automatic watch_slip();
+    while (slip_seen < out_records[slip_stream].size()) begin
+      automatic out_record_t record = out_records[slip_stream][slip_seen];
+      automatic symbol_header_t header = symbol_header_t'(record.header);
+      slip_seen++;
+      if (record.kind == REC_SYMBOL && (int'(header.frac) > 64 || int'(header.frac) < -64)) begin
+        restart_stream(slip_stream);
+        u_scoreboard.add_disturbance(slip_stream, cycle, cycle + NUM_SLOTS);
+        disturbed = 1'b1;
+        $display("INFO: stream %0d restarted on the slip of symbol %0d in cycle %0d", slip_stream,
+                 header.symbol, cycle);
+        slip_stream = -1;
+        break;
+      end
+    end
+  endtask
+
+  // Restart every stream in use at once while stream 0 waits for its decision
+  bit all_in_job = 1'b0;
+
+  task automatic restart_all_in_job();
+    logic [31:0] value;
+    logic [31:0] mask = '0;
+    u_apb.apb_read(stream_addr(0, STREAM_STATE), value);
+    if (value[2:0] != STATE_JOB) return;
+    for (int unsigned s = 0; s < NUM_STREAMS; s++) mask[s] = stream_used[s];
+    u_apb.apb_write(REG_RESTART, mask);
+    for (int unsigned s = 0; s < NUM_STREAMS; s++) begin
+      if (!mask[s]) continue;
+      epoch[s] = epoch[s] + 1'b1;
+      log_epoch(s, cycle + NUM_SLOTS, epoch[s]);
+      u_scoreboard.add_disturbance(s, cycle, cycle + NUM_SLOTS);
+      u_scoreboard.add_header_drop(s, cycle);
+    end
+    disturbed  = 1'b1;
+    all_in_job = 1'b0;
+    $display("INFO: streams %h restarted in cycle %0d with stream 0 in JOB", mask, cycle);
+  endtask
+
   // Reset with a beat of a stream in use in the first cycle that takes input,
   // preferably right behind a beat in the last ignored cycle
   function automatic longint unsigned edge_beat_cycle(longint unsigned after);
@@ -1034,6 +1078,8 @@ module fmg_tb_top
     if (!$value$plusargs("restart_states=%d", state_stream)) state_stream = -1;
     if (!$value$plusargs("restart_burst=%d", burst_stream)) burst_stream = -1;
     check_slips = $test$plusargs("check_slips");
+    if (!$value$plusargs("restart_on_slip=%d", slip_stream)) slip_stream = -1;
+    all_in_job = $test$plusargs("restart_all_in_job");
     u_scoreboard.strict_after_restart = burst_stream >= 0;
     state_not_before = traffic_base + 5000;
     random_traffic = $value$plusargs("random_traffic=%d", random_disturb_limit);
@@ -1071,6 +1117,8 @@ module fmg_tb_top
         if (burst_due != 0 && cycle + 1 >= burst_due) restart_in_burst();
       end
       if (random_traffic && cycle >= random_due) random_action();
+      if (slip_stream >= 0) watch_slip();
+      if (all_in_job) restart_all_in_job();
       if (restart_slot != 0 && cycle + 18 >= restart_slot) begin
         restart_slot = 0;
         restart_ahead();
