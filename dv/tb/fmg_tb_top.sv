@@ -624,8 +624,14 @@ module fmg_tb_top
       automatic symbol_header_t header = symbol_header_t'(record.header);
       slip_seen++;
       if (record.kind == REC_SYMBOL && (int'(header.frac) > 64 || int'(header.frac) < -64)) begin
+        automatic longint burst_end;
+        automatic longint unsigned until_cycle = cycle + NUM_SLOTS;
+
+        // The search restarts inside the burst, so a false FRAME may come at its end
+        burst_end = beat_of_time(slip_stream, u_scoreboard.exp_symbols[slip_stream][$].start_time);
+        if (burst_end >= 0) until_cycle = traffic_base + u_channelizer.beat_cycle[burst_end];
         restart_stream(slip_stream);
-        u_scoreboard.add_disturbance(slip_stream, cycle, cycle + NUM_SLOTS);
+        u_scoreboard.add_disturbance(slip_stream, cycle, until_cycle);
         disturbed = 1'b1;
         $display("INFO: stream %0d restarted on the slip of symbol %0d in cycle %0d", slip_stream,
                  header.symbol, cycle);
