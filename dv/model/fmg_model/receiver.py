@@ -444,8 +444,8 @@ class StreamModel:
         for k in USED:
             if k % 2 and abs(k) >= 3:
                 estimate[bin_of(k)] = (estimate[bin_of(k - 1)] + estimate[bin_of(k + 1)]) / 2
-        estimate[bin_of(1)] = estimate[bin_of(2)]
-        estimate[bin_of(-1)] = estimate[bin_of(-2)]
+        estimate[bin_of(1)] = (estimate[bin_of(-2)] + 3 * estimate[bin_of(2)]) / 4
+        estimate[bin_of(-1)] = (3 * estimate[bin_of(-2)] + estimate[bin_of(2)]) / 4
         odd = np.array([k for k in USED if k % 2])
         noise = float(np.sum(np.abs(received[bin_of(odd)]) ** 2) / 100)
         if noise > 0:

@@ -88,8 +88,7 @@ def test_clean_frames_decode(table, reference, cp, rate):
             sent = truth.frame_data.symbol_freq[symbol.symbol][bin_of(USED)]
             error = np.abs(symbol.values - sent)
             assert np.sqrt(np.mean(error**2)) < 0.02
-            # H(+-1) copies H(+-2), which misses the backoff's phase slope by one subcarrier
-            assert np.max(error) < 0.12
+            assert np.max(error) < 0.02
             assert abs(symbol.delta) < 0.02
 
 
