@@ -21,6 +21,7 @@ module fmg_tb_scoreboard
     real             peak_margin;
     real             arrival_margin;
     bit              settled;
+    bit              low_ambiguous;
     int unsigned     first_symbol;
     int unsigned     num_symbols;
     int unsigned     cp;
@@ -32,6 +33,7 @@ module fmg_tb_scoreboard
     int          frac;
     int          cfo;
     int          phase;
+    bit          ambiguous;
     int unsigned first_carrier;
     int unsigned num_carriers;
   } exp_symbol_t;
@@ -71,6 +73,8 @@ module fmg_tb_scoreboard
   int unsigned     starts_unbounded = 0;
   int unsigned     symbols_compared = 0;
   int unsigned     symbols_other_window = 0;
+  int unsigned     symbols_ambiguous = 0;
+  int unsigned     lows_ambiguous = 0;
   int unsigned     symbols_missing            [NUM_SLOTS];
   int unsigned     latency_checked = 0;
   int unsigned     start_error_max = 0;
@@ -129,6 +133,7 @@ module fmg_tb_scoreboard
     real peak_margin;
     real arrival_margin;
     int unsigned settled;
+    int unsigned ambiguous;
     int k;
     real re;
     real im;
@@ -146,7 +151,7 @@ module fmg_tb_scoreboard
         automatic exp_frame_t f;
         code = $sscanf(
             line,
-            "FRAME %d %d %h %d %e %e %d %d %e %e %d",
+            "FRAME %d %d %h %d %e %e %d %d %e %e %d %d",
             tid,
             number,
             stamp,
@@ -157,9 +162,10 @@ module fmg_tb_scoreboard
             release_cycle,
             peak_margin,
             arrival_margin,
-            settled
+            settled,
+            ambiguous
         );
-        if (code != 11 || tid >= NUM_SLOTS) begin
+        if (code != 12 || tid >= NUM_SLOTS) begin
           error($sformatf("bad FRAME line in %s: %s", path, line));
           continue;
         end
@@ -173,6 +179,7 @@ module fmg_tb_scoreboard
         f.peak_margin = peak_margin;
         f.arrival_margin = arrival_margin;
         f.settled = settled != 0;
+        f.low_ambiguous = ambiguous != 0;
         f.first_symbol = exp_symbols[tid].size();
         f.num_symbols = 0;
         f.cp = truth_cp[tid].exists(number) ? truth_cp[tid][number] : 0;
@@ -181,7 +188,7 @@ module fmg_tb_scoreboard
         automatic exp_symbol_t y;
         code = $sscanf(
             line,
-            "SYMBOL %d %d %h %d %e %e %e %d",
+            "SYMBOL %d %d %h %d %e %e %e %d %d",
             tid,
             number,
             stamp,
@@ -189,9 +196,10 @@ module fmg_tb_scoreboard
             frac,
             cfo,
             phase,
-            frame
+            frame,
+            ambiguous
         );
-        if (code != 8 || tid >= NUM_SLOTS || exp_frames[tid].size() == 0 ||
+        if (code != 9 || tid >= NUM_SLOTS || exp_frames[tid].size() == 0 ||
             exp_frames[tid][$].frame != frame) begin
           error($sformatf("bad SYMBOL line in %s: %s", path, line));
           continue;
@@ -201,6 +209,7 @@ module fmg_tb_scoreboard
         y.frac = real_to_lsb(frac, 128.0);
         y.cfo = real_to_lsb(cfo, 8192.0);
         y.phase = real_to_lsb(phase, 32768.0 / PI);
+        y.ambiguous = ambiguous != 0;
         y.first_carrier = exp_carriers[tid].size();
         y.num_carriers = 0;
         exp_symbols[tid].push_back(y);
@@ -432,7 +441,9 @@ module fmg_tb_scoreboard
 
     if (header.quality.far_path) error($sformatf("%s: far set", tag));
     if (header.quality.late) error($sformatf("%s: late set", tag));
-    if (position == model_position && header.quality.low_metric != model_quality.low_metric)
+    // The model flags a metric too close to 2 THR128 for the low bit to be defined
+    if (position == model_position && f.low_ambiguous) lows_ambiguous++;
+    else if (position == model_position && header.quality.low_metric != model_quality.low_metric)
       error($sformatf(
             "%s: low %0d, model %0d", tag, int'(header.quality.low_metric), model_quality.low_metric
             ));
@@ -553,6 +564,9 @@ module fmg_tb_scoreboard
       model_window = position_of_time(stream, y.start_time);
       if (window < 0) begin
         error($sformatf("%s: window time %h was never sent", symbol_tag, symbol.start_time));
+      end else if (window == model_window && y.ambiguous) begin
+        // The model's pilot signs or common phase are not defined closely enough to compare
+        symbols_ambiguous++;
       end else if (window == model_window) begin
         symbols_compared++;
         if (abs_diff(symbol.frac, y.frac) > FRAC_BOUND)

@@ -600,6 +600,8 @@ module fmg_tb_top
     $display("INFO: symbols compared %0d, in another window %0d, latency checked %0d",
              u_scoreboard.symbols_compared, u_scoreboard.symbols_other_window,
              u_scoreboard.latency_checked);
+    $display("INFO: ambiguous in the model, not compared: %0d SYMBOL records, %0d low bits",
+             u_scoreboard.symbols_ambiguous, u_scoreboard.lows_ambiguous);
     $display("INFO: start error max %0d, cfo error max %0d LSB, carrier error max %0.1f LSB RMS",
              u_scoreboard.start_error_max, u_scoreboard.cfo_error_max,
              u_scoreboard.carrier_rms_max);

@@ -64,16 +64,25 @@ def main(argv=None):
     design_pairs = []
     model_pairs = []
     sent = 0
+    symbols = 0
+    ambiguous_symbols = 0
+    ambiguous_lows = 0
     for name in args.parts:
         paths = casefile.case_paths(args.cases, name)
         settings = casefile.read_cfg(paths["cfg"])
         truth = stats.read_truth(paths["truth"])
         sent += len(truth)
-        model = [r for r in casefile.read_records(paths["exp"]) if r["kind"] == "FRAME"]
+        records = [r for r in casefile.read_records(paths["exp"]) if r["kind"] != "SC"]
+        model = [r for r in records if r["kind"] == "FRAME"]
+        symbols += sum(r["kind"] == "SYMBOL" for r in records)
+        ambiguous_symbols += sum(r["ambiguous"] for r in records if r["kind"] == "SYMBOL")
+        ambiguous_lows += sum(r["ambiguous"] for r in model)
         model_pairs += pair(model, truth, settings)
         design_pairs += pair(design_records(os.path.join(args.logs, name + ".frames")), truth, settings)
 
     print(f"frames sent {sent}")
+    print(f"model: {symbols} SYMBOL records, {ambiguous_symbols} ambiguous, {ambiguous_lows} ambiguous low bits "
+          "(checked for position and count only)")
     for label, pairs in (("design", design_pairs), ("model", model_pairs)):
         if not pairs:
             print(f"{label}: no frame found")

@@ -61,9 +61,9 @@ def write_truth(path, truth):
 RECORD_FIELDS = {
     "FRAME": (
         "tid", "frame", "start_time", "start_index", "frac", "cfo", "quality",
-        "release", "peak_margin", "arrival_margin", "settled",
+        "release", "peak_margin", "arrival_margin", "settled", "ambiguous",
     ),
-    "SYMBOL": ("tid", "symbol", "start_time", "start_index", "frac", "cfo", "phase", "frame"),
+    "SYMBOL": ("tid", "symbol", "start_time", "start_index", "frac", "cfo", "phase", "frame", "ambiguous"),
     "SC": ("tid", "symbol", "k", "re", "im", "rel"),
 }
 

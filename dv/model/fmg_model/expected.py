@@ -56,6 +56,7 @@ def stream_records(tid, result, times, arrival_cycles):
                 "peak_margin": decision.peak_margin,
                 "arrival_margin": decision.arrival_margin,
                 "settled": int(frame.settled),
+                "ambiguous": int(decision.low_ambiguous),
             }
         )
         for symbol in frame.symbols:
@@ -70,6 +71,7 @@ def stream_records(tid, result, times, arrival_cycles):
                     "cfo": cfo,
                     "phase": phase_field(symbol.phase) * np.pi / 32768,
                     "frame": frame.frame_count,
+                    "ambiguous": int(symbol.ambiguous),
                 }
             )
             re, im = carrier_field(symbol.values)

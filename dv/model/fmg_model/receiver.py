@@ -19,6 +19,10 @@ SIGN_LENGTH = 128
 REL_MAX = 65535
 PILOT_PAIRS = (13, 38, 63, 88)
 PILOT_PAIR_SPAN = 101
+SIGN_MARGIN = 2.0**-4
+PILOT_REL_MIN = 2
+LOW_MARGIN = 2.0**-10
+ALTERNATES_MAX = 16
 CP_BY_SEL = (64, 32, 16, 8)
 
 
@@ -160,6 +164,38 @@ def pseudo_exponent(r128_int):
     return int(np.clip((leading - 33) // 2, -12, 2))
 
 
+def pilot_signs(pilots, phase):
+    """BPSK sign of every pilot against a previous phase, and how close each decision was.
+
+    The margin is |Re(Zp exp(-j phase))| / |Zp|, the cosine of the pilot's
+    angle from the decision axis.
+    """
+    signs = {}
+    margins = {}
+    for p, z in pilots.items():
+        turned = z * np.exp(-1j * phase)
+        signs[p] = 1.0 if turned.real >= 0 else -1.0
+        margins[p] = abs(turned.real) / abs(z) if abs(z) > 0 else 0.0
+    return signs, margins
+
+
+def common_phase(pilots, signs):
+    return float(np.angle(sum(signs[p] * pilots[p] for p in pilots)))
+
+
+def sign_choices(signs, margins):
+    """Every sign set reached by flipping any of the pilots decided within SIGN_MARGIN."""
+    close = [p for p in signs if margins[p] < SIGN_MARGIN]
+    choices = []
+    for mask in range(1, 1 << len(close)):
+        flipped = dict(signs)
+        for bit, p in enumerate(close):
+            if mask >> bit & 1:
+                flipped[p] = -flipped[p]
+        choices.append(flipped)
+    return choices
+
+
 def parabola(c_minus, c_zero, c_plus):
     curvature = c_minus - 2 * c_zero + c_plus
     if curvature >= 0:
@@ -185,6 +221,7 @@ class Decision:
     frac: float = 0.0
     frac_field: int = 0
     low: int = 0
+    low_ambiguous: bool = False
     metric_field: int = 0
     exponent: int = 0
 
@@ -197,6 +234,7 @@ class SymbolResult:
     delta: float
     values: np.ndarray
     rel: np.ndarray
+    ambiguous: bool = False
 
 
 @dataclass
@@ -417,6 +455,7 @@ class StreamModel:
         decision.frac = frac
         decision.frac_field = int(np.clip(round_half_up(frac * 128), -128, 127))
         decision.low = int(peak_metric * THR_ONE < 2 * cfg.thr128)
+        decision.low_ambiguous = abs(peak_metric * THR_ONE - 2 * cfg.thr128) <= LOW_MARGIN * 2 * cfg.thr128
         decision.metric_field = int(min(31, np.floor(32 * peak_metric)))
         return decision
 
@@ -458,6 +497,8 @@ class StreamModel:
         shift = 0
         pending = []
         previous_phase = 0.0
+        alternates = []
+        weak_pilot = bool(np.any(rel[bin_of(np.array(PILOTS))] < PILOT_REL_MIN))
         last_end = section_b_window + FFT_SIZE - 1
         for symbol in range(cfg.symbols):
             for when, step in list(pending):
@@ -468,19 +509,41 @@ class StreamModel:
             if start + FFT_SIZE > self.count:
                 return None
             values = self.window_values(start, field_value)
-            pilots = {}
-            for p in PILOTS:
-                z = values[bin_of(p)] / estimate[bin_of(p)]
-                sign = 1.0 if (z * np.exp(-1j * previous_phase)).real >= 0 else -1.0
-                pilots[p] = sign * z
-            phase = float(np.angle(sum(pilots.values())))
+            raw_pilots = {p: values[bin_of(p)] / estimate[bin_of(p)] for p in PILOTS}
+            signs, margins = pilot_signs(raw_pilots, previous_phase)
+
+            # Other sign sets the block may reach: pilots near the decision axis,
+            # and the phases the previous symbol could have taken instead.
+            others = sign_choices(signs, margins)
+            for alternate in alternates:
+                alternate_signs, alternate_margins = pilot_signs(raw_pilots, alternate)
+                if alternate_signs != signs:
+                    others.append(alternate_signs)
+                others += sign_choices(alternate_signs, alternate_margins)
+            unique = []
+            for choice in others:
+                if choice != signs and choice not in unique:
+                    unique.append(choice)
+            ambiguous = weak_pilot or bool(unique)
+            alternates = [common_phase(raw_pilots, choice) for choice in unique[:ALTERNATES_MAX]]
+
+            pilots = {p: signs[p] * raw_pilots[p] for p in PILOTS}
+            phase = common_phase(raw_pilots, signs)
             pair_sum = sum(pilots[p] * np.conj(pilots[-p]) for p in PILOT_PAIRS)
             delta = float(np.angle(pair_sum)) * FFT_SIZE / (2 * np.pi * PILOT_PAIR_SPAN)
             k = USED.astype(float)
             correction = np.exp(-1j * (phase + 2 * np.pi * k * delta / FFT_SIZE))
             equalized = values[bin_of(USED)] / estimate[bin_of(USED)] * correction
             frame.symbols.append(
-                SymbolResult(symbol=symbol, window=start, phase=phase, delta=delta, values=equalized, rel=rel[bin_of(USED)])
+                SymbolResult(
+                    symbol=symbol,
+                    window=start,
+                    phase=phase,
+                    delta=delta,
+                    values=equalized,
+                    rel=rel[bin_of(USED)],
+                    ambiguous=ambiguous,
+                )
             )
             frame.windows.append(start)
             last_end = start + FFT_SIZE - 1

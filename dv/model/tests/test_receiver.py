@@ -90,6 +90,8 @@ def test_clean_frames_decode(table, reference, cp, rate):
             assert np.sqrt(np.mean(error**2)) < 0.02
             assert np.max(error) < 0.02
             assert abs(symbol.delta) < 0.02
+            assert not symbol.ambiguous
+        assert not decision.low_ambiguous
 
 
 def test_pseudo_exponent():
@@ -133,3 +135,50 @@ def test_register_words_match_reset_values():
     assert words == {"CONFIG": 0x20202114, "THRESHOLD": 0x40006000, "PLACEMENT": 0x00040402}
     assert rx.StreamConfig(search_half=40, xcorr_early=60).half == 32
     assert rx.StreamConfig(search_half=40, xcorr_early=60).early == 48
+
+
+def test_pilot_sign_margins():
+    pilots = {13: 1.0 + 0.0j, 38: 0.03 + 1.0j, -13: -1.0 + 0.2j}
+    signs, margins = rx.pilot_signs(pilots, 0.0)
+    assert signs == {13: 1.0, 38: 1.0, -13: -1.0}
+    assert margins[13] == pytest.approx(1.0)
+    assert margins[38] == pytest.approx(0.03 / abs(0.03 + 1.0j))
+
+    # only the pilot near the axis may flip
+    choices = rx.sign_choices(signs, margins)
+    assert choices == [{13: 1.0, 38: -1.0, -13: -1.0}]
+
+    # against a previous phase of pi/2 the roles change
+    signs, margins = rx.pilot_signs(pilots, np.pi / 2)
+    assert signs[38] == 1.0 and margins[38] > 0.99
+    assert margins[13] < rx.SIGN_MARGIN
+
+
+def test_two_close_pilots_give_three_other_sign_sets():
+    signs = {13: 1.0, 38: -1.0, 63: 1.0}
+    margins = {13: 0.01, 38: 0.02, 63: 0.5}
+    choices = rx.sign_choices(signs, margins)
+    assert len(choices) == 3
+    assert all(choice[63] == 1.0 for choice in choices)
+    assert signs not in choices
+
+
+def test_ambiguity_in_faded_frames(table, reference):
+    # SUI-3 at 10 dB fades a pilot below the noise now and then
+    spec = st.StreamSpec(tid=0, frames=12, data_symbols=3, sui=3, snr_db=10.0, gap=900, seed=1004)
+    data = st.build_stream(spec, table)
+    result = rx.StreamModel(data.codes, rx.StreamConfig(), reference, RATE_7MHZ).run()
+    assert len(result.frames) >= 10
+    pilot_positions = np.searchsorted(USED, rx.PILOTS)
+    flagged = 0
+    for frame in result.frames:
+        weak = bool(np.any(frame.symbols[0].rel[pilot_positions] < rx.PILOT_REL_MIN))
+        for symbol in frame.symbols:
+            if weak:
+                assert symbol.ambiguous
+            flagged += symbol.ambiguous
+        decision = frame.decision
+        low_distance = abs(decision.peak_metric * rx.THR_ONE - 2 * rx.StreamConfig().thr128)
+        assert decision.low_ambiguous == (low_distance <= rx.LOW_MARGIN * 2 * rx.StreamConfig().thr128)
+    symbols = sum(len(frame.symbols) for frame in result.frames)
+    assert 0 < flagged < symbols / 2
