@@ -439,7 +439,9 @@ module fmg_tb_scoreboard
     if (position == model_position && abs_diff(header.frac, f.frac) > FRAC_BOUND)
       error($sformatf("%s: frac %0d, model %0d", tag, int'(header.frac), f.frac));
 
-    if (header.quality.far_path) error($sformatf("%s: far set", tag));
+    if (position == model_position && header.quality.far_path != model_quality.far_path)
+      error($sformatf(
+            "%s: far %0d, model %0d", tag, int'(header.quality.far_path), model_quality.far_path));
     if (header.quality.late) error($sformatf("%s: late set", tag));
     // The model flags a metric too close to 2 THR128 for the low bit to be defined
     if (position == model_position && f.low_ambiguous) lows_ambiguous++;

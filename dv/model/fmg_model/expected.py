@@ -25,8 +25,8 @@ def symbol_frac_field(delta):
 
 
 def quality_field(decision):
-    """far, late, low and metric as bits 7, 6, 5 and 4:0; the model never sets far or late."""
-    return (decision.low << 5) | decision.metric_field
+    """far, late, low and metric as bits 7, 6, 5 and 4:0; the model never sets late."""
+    return (decision.far << 7) | (decision.low << 5) | decision.metric_field
 
 
 def stream_records(tid, result, times, arrival_cycles):

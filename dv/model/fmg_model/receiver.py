@@ -9,11 +9,13 @@ from .params import CLOCK_HZ, FFT_SIZE, PILOTS, USED, bin_of
 FRAC_BITS = 13
 ONE = 1 << FRAC_BITS
 THR_ONE = 1 << 16
-DECISION_LATENCY = 17000
+DECISION_LATENCY = 26000
 POST_MARGIN = 16
 PLATEAU_HOLD = 16
 SEARCH_HALF_MAX = 32
 XCORR_EARLY_MAX = 48
+FAR_REACH_MAX = 224
+FAR_LENGTH = 64
 XCORR_LATE = 15
 SIGN_LENGTH = 128
 REL_MAX = 65535
@@ -41,6 +43,7 @@ class StreamConfig:
     arrival_shift: int = 2
     backoff: int = 4
     symbols: int = 4
+    far_reach: int = 224
 
     @property
     def cp(self):
@@ -54,6 +57,10 @@ class StreamConfig:
     def early(self):
         return min(self.xcorr_early, XCORR_EARLY_MAX)
 
+    @property
+    def reach(self):
+        return min(self.far_reach, FAR_REACH_MAX)
+
     def registers(self):
         config = (
             self.cp_sel
@@ -64,7 +71,7 @@ class StreamConfig:
             | (self.xcorr_early << 24)
         )
         threshold = self.thr64 | (self.thr128 << 16)
-        placement = self.arrival_shift | (self.backoff << 8) | (self.symbols << 16)
+        placement = self.arrival_shift | (self.backoff << 8) | (self.symbols << 16) | (self.far_reach << 24)
         return {"CONFIG": config, "THRESHOLD": threshold, "PLACEMENT": placement}
 
 
@@ -93,6 +100,7 @@ class Reference:
         self.time = np.fft.ifft(self.table) * (FFT_SIZE / 16)
         ref = self.time[:SIGN_LENGTH]
         self.signs = np.where(ref.real >= 0, 1.0, -1.0) - 1j * np.where(ref.imag >= 0, 1.0, -1.0)
+        self.short_signs = self.signs[:FAR_LENGTH]
 
     def with_prefix(self, cp):
         return np.concatenate([self.time[FFT_SIZE - cp :], self.time])
@@ -216,7 +224,10 @@ class Decision:
     peak_margin: float = 0.0
     arrival_lag: int = 0
     arrival_margin: float = 0.0
+    near_body: int = 0
     section_b_body: int = 0
+    far: int = 0
+    far_lag: int = 0
     start_index: int = 0
     frac: float = 0.0
     frac_field: int = 0
@@ -431,25 +442,51 @@ class StreamModel:
             return decision
 
         # first arrival from the sign cross-correlation
+        def correlation_power(lags, signs):
+            power = np.empty(len(lags))
+            for position, lag in enumerate(lags):
+                begin = peak - 255 + lag - low
+                segment = clean[begin : begin + len(signs)]
+                power[position] = abs(np.sum(segment * signs)) ** 2
+            return power
+
+        def fraction(power, chosen):
+            if 0 < chosen < len(power) - 1:
+                return parabola(power[chosen - 1], power[chosen], power[chosen + 1])
+            return 0.0
+
         lags = np.arange(-early, XCORR_LATE + 1)
-        power = np.empty(len(lags))
-        for position, lag in enumerate(lags):
-            begin = peak - 255 + lag - low
-            segment = clean[begin : begin + SIGN_LENGTH]
-            power[position] = abs(np.sum(segment * self.reference.signs)) ** 2
-        threshold = power.max() * 2.0 ** (-cfg.arrival_shift)
+        power = correlation_power(lags, self.reference.signs)
+        strongest = power.max()
+        threshold = strongest * 2.0 ** (-cfg.arrival_shift)
         chosen = int(np.nonzero(power >= threshold)[0][0])
         arrival = int(lags[chosen])
+        margin = 1.0
         if threshold > 0:
-            decision.arrival_margin = float(np.min(np.abs(power[: chosen + 1] - threshold)) / threshold)
-        if 0 < chosen < len(lags) - 1:
-            frac = parabola(power[chosen - 1], power[chosen], power[chosen + 1])
-        else:
-            frac = 0.0
+            margin = float(np.min(np.abs(power[: chosen + 1] - threshold)) / threshold)
+        frac = fraction(power, chosen)
+        near_body = peak - 255 + arrival
+        body = near_body
 
-        body = peak - 255 + arrival
+        # far scan with the short reference, which sees no replica 128 lags ahead
+        reach = cfg.reach
+        if reach > early and strongest > 0:
+            far_lags = np.arange(-reach, -early)
+            far_power = 4 * correlation_power(far_lags, self.reference.short_signs)
+            crossing = np.nonzero(far_power >= threshold)[0]
+            scanned = far_power if not len(crossing) else far_power[: int(crossing[0]) + 1]
+            margin = min(margin, float(np.min(np.abs(scanned - threshold)) / threshold))
+            if len(crossing):
+                far_chosen = int(crossing[0])
+                decision.far = 1
+                decision.far_lag = int(far_lags[far_chosen])
+                body = peak - 255 + decision.far_lag
+                frac = fraction(far_power, far_chosen)
+
         decision.found = True
         decision.arrival_lag = arrival
+        decision.arrival_margin = margin if threshold > 0 else 0.0
+        decision.near_body = near_body
         decision.section_b_body = body
         decision.start_index = body - 256 - 2 * cp
         decision.frac = frac
@@ -467,7 +504,7 @@ class StreamModel:
         cfg = self.cfg
         cp = cfg.cp
         field_value = decision.cfo_field
-        body = decision.section_b_body
+        body = decision.near_body
         section_b_window = body - cfg.backoff
         frame = FrameResult(decision=decision, frame_count=frame_count, section_b_window=section_b_window)
 
@@ -554,7 +591,7 @@ class StreamModel:
                 pending.append((symbol + self.slip_lag, 1))
 
         # search resumes once the last window is read and the FRAME has left
-        release = body + 255 + int(np.ceil(DECISION_LATENCY * self.rate / CLOCK_HZ))
+        release = decision.section_b_body + 255 + int(np.ceil(DECISION_LATENCY * self.rate / CLOCK_HZ))
         frame.reentry = max(last_end, release) + self.reentry_margin
         return frame
 

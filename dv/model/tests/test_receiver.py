@@ -132,7 +132,7 @@ def test_slips_follow_a_clock_error(table, reference):
 
 def test_register_words_match_reset_values():
     words = rx.StreamConfig().registers()
-    assert words == {"CONFIG": 0x20202114, "THRESHOLD": 0x40006000, "PLACEMENT": 0x00040402}
+    assert words == {"CONFIG": 0x20202114, "THRESHOLD": 0x40006000, "PLACEMENT": 0xE0040402}
     assert rx.StreamConfig(search_half=40, xcorr_early=60).half == 32
     assert rx.StreamConfig(search_half=40, xcorr_early=60).early == 48
 
@@ -182,3 +182,40 @@ def test_ambiguity_in_faded_frames(table, reference):
         assert decision.low_ambiguous == (low_distance <= rx.LOW_MARGIN * 2 * rx.StreamConfig().thr128)
     symbols = sum(len(frame.symbols) for frame in result.frames)
     assert 0 < flagged < symbols / 2
+
+
+def echo_stream(table, rate, config):
+    spec = st.StreamSpec(
+        tid=0, cp=32, rate=rate, frames=1, data_symbols=3, snr_db=25.0, gap=900, seed=11,
+        static_taps=((0.0, 14.0, 20.0), (0.0, 3.0, -8.0)),
+    )
+    data = st.build_stream(spec, table)
+    return data, rx.StreamModel(data.codes, config, reference_of(table), rate).run()
+
+
+def reference_of(table):
+    return rx.Reference(rx.table_codes_from(frames.section_b_freq(table)))
+
+
+@pytest.mark.parametrize("rate", [RATE_7MHZ, RATE_10MHZ])
+def test_far_scan_places_the_frame_on_the_first_path(table, rate):
+    data, result = echo_stream(table, rate, rx.StreamConfig(cp_sel=1))
+    decision = result.frames[0].decision
+    truth = data.truth[0]
+    assert decision.far == 1
+    assert abs(decision.start_index - truth.start_index) <= 1
+    assert -rx.FAR_REACH_MAX <= decision.far_lag < -rx.StreamConfig().early
+
+    # the windows stay on the strong echo
+    frame = result.frames[0]
+    assert decision.near_body - decision.section_b_body == decision.arrival_lag - decision.far_lag
+    assert frame.section_b_window == decision.near_body - rx.StreamConfig().backoff
+
+
+@pytest.mark.parametrize("reach", [0, 32])
+def test_far_scan_off_keeps_the_near_placement(table, reach):
+    data, result = echo_stream(table, RATE_7MHZ, rx.StreamConfig(cp_sel=1, far_reach=reach))
+    decision = result.frames[0].decision
+    assert decision.far == 0
+    assert decision.section_b_body == decision.near_body
+    assert decision.start_index - data.truth[0].start_index > rx.XCORR_EARLY_MAX
