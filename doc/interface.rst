@@ -599,17 +599,53 @@ Output                          Bound
 =============================== =====================================================================
 frame start time                exactly the input time of sample ``F``
 frame start index ``F``         within 1 sample of the model, when the model's metric peak beats the
-                                runner-up by more than 2^-10 relative and its first-arrival decision
-                                is more than 2^-8 from its threshold; equal RMS error within 1 sample
-                                over a target run
+                                runner-up by more than 2^-10 relative and its first-arrival decisions
+                                (near and far) are more than 2^-8 from their threshold; equal RMS
+                                error within 1 sample over a target run
 CFO                             within 16 LSB (0.002 subcarrier)
 FRAME ``frac``                  within 4 LSB
-SYMBOL ``phase``                within 64 LSB when both use the same window
-SYMBOL ``frac``                 within 4 LSB when both use the same window
+FRAME ``far``                   equal, same ``F``
+FRAME ``metric``                within 1, same ``F``
+FRAME ``low``                   equal, same ``F``, unless ambiguous (below)
+SYMBOL ``phase``                within 64 LSB when both use the same window, unless ambiguous
+SYMBOL ``frac``                 within 4 LSB when both use the same window, unless ambiguous
 equalized subcarrier            within 64 LSB RMS over a record and 256 LSB peak, same window,
-                                over the carriers whose model reliability is at least 1.0
+                                over the carriers whose model reliability is at least 1.0,
+                                unless the record is ambiguous
 reliability                     within 1/8 of the model's value or 2 LSB
 =============================== =====================================================================
+
+Ambiguous records
+~~~~~~~~~~~~~~~~~
+
+Some outputs hang on a decision that the model makes with less margin than
+the rounding differences between the block and the model. The model marks
+such a record as ambiguous, and it is then checked only for what stays
+defined. An ambiguous SYMBOL record must still come with the right window
+time, symbol number and frame count, in its place among the stream's
+records. Its phase, ``frac`` and subcarriers are not compared. An ambiguous
+``low`` bit is not compared, and the rest of its FRAME is.
+
+A SYMBOL record is ambiguous in three cases.
+
+* A pilot of its frame has a model reliability field below 2 (a value of
+  1/16 or less), so its channel lies about 10 dB or more under the noise. Its
+  ``Zp`` is then mostly noise divided by a small ``H(p)`` and dominates the
+  unweighted pilot sum, and the smallest rounding difference in ``1 / H(p)``
+  moves ``phi`` and ``delta`` by any amount. The estimate belongs to the
+  frame, so every SYMBOL record of that frame is ambiguous.
+* A pilot's sign decision has a margin
+  ``|Re(Zp exp(-j phi_prev))| < 2^-4 |Zp|``, which puts it within about
+  3.6 degrees of the decision axis. The margin covers the 64-LSB bound on
+  ``phi_prev`` and the angle error of a pilot near the noise level.
+* The previous record of the frame is ambiguous, and one of the sign sets
+  it could have taken (its close pilots flipped) gives a ``phi_prev`` under
+  which a pilot of this symbol is decided differently.
+
+The ``low`` bit is ambiguous when ``|M(d_pk) - 2 THR128|`` is at most
+2^-10 of ``2 THR128`` (``M`` and ``THR128`` on the same scale). The metric
+level needs no such rule, because the bound of one level already covers
+a model metric next to a level boundary.
 
 Targets
 -------
