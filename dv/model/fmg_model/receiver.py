@@ -16,6 +16,8 @@ SEARCH_HALF_MAX = 32
 XCORR_EARLY_MAX = 48
 FAR_REACH_MAX = 224
 FAR_LENGTH = 64
+RESUME_REACH = 1024
+SETTLE_MARGIN = 64
 XCORR_LATE = 15
 SIGN_LENGTH = 128
 REL_MAX = 65535
@@ -255,8 +257,11 @@ class FrameResult:
     windows: list = field(default_factory=list)
     symbols: list = field(default_factory=list)
     section_b_window: int = 0
+    release: int = 0
+    resume: int = 0
     reentry: int = 0
     settled: bool = True
+    tracked_start: bool = False
 
 
 @dataclass
@@ -288,10 +293,15 @@ class StreamModel:
     def sums(self, start, stop, lag, window):
         return IntSums(self.re[start:stop], self.im[start:stop], lag, window)
 
-    def find_plateau(self, start):
-        """Next plateau after the correlator start: (first sample, end, too long) or None."""
+    def find_plateau(self, start, resume=0):
+        """Next plateau after the correlator start: (first sample, end, too long) or None.
+
+        Samples before resume are not compared. The sums of a compared sample
+        reach back less than RESUME_REACH samples, so they are built from there.
+        """
         cp = self.cfg.cp
-        gate = start + 255 + cp
+        gate = max(start + 255 + cp, resume)
+        start = max(start, resume - RESUME_REACH)
         longest = 256 + 2 * cp
         stop = min(self.count, start + 4096)
         while True:
@@ -322,50 +332,105 @@ class StreamModel:
     def run(self, start=0):
         result = StreamResult()
         frame_count = 0
+        resume = start
+        tracked = None
         while start < self.count:
-            plateau = self.find_plateau(start)
+            plateau = self.find_plateau(start, resume)
+
+            # the tracked frame's last window is read first: back to search, sums cleared
+            if tracked is not None and (plateau is None or plateau[0] >= tracked.reentry):
+                start = resume = tracked.reentry
+                tracked = None
+                self.enter_search()
+                continue
             if plateau is None:
                 break
             n0, end, too_long = plateau
+            base = max(start, resume - RESUME_REACH)
             if too_long:
                 result.false_detections.append(("plateau", end))
-                start = end + 1
+                start = resume = end + 1
+                tracked = None
+                self.enter_search()
                 continue
 
-            decision = self.decide(start, n0, end)
+            decision = self.decide(base, n0, end)
             if decision is None:
                 break
             if not decision.found:
                 result.false_detections.append(("metric", decision.post_index))
-                start = decision.post_index + self.job_samples + 1
+                start = resume = decision.post_index + self.job_samples + 1
+                tracked = None
+                self.enter_search()
                 continue
 
             frame = self.demodulate(decision, frame_count)
             if frame is None:
                 break
+            arrival = decision.post_index + self.job_samples
+            dropped = None
+            if tracked is not None:
+                dropped = self.cut_short(tracked, frame, arrival, n0)
             result.frames.append(frame)
             frame_count += 1
-            start = frame.reentry
 
-            # a register write made while the first frame tracks is copied at the next search
-            if self.next_cfg is not None:
-                self.cfg = self.next_cfg
-                self.next_cfg = None
+            # The stream searches on the same sums while it tracks the frame. When
+            # the replaced frame's last window was already started, its end sends
+            # the stream to search instead, while the new frame is read.
+            if dropped == 0:
+                start = resume = max(tracked.reentry, arrival + 1)
+                tracked = None
+                self.enter_search()
+                continue
+            tracked = frame
+            resume = arrival + 1
         self.check_settled(result)
         return result
+
+    def enter_search(self):
+        # a register write made while a frame tracks is copied at the next search
+        if self.next_cfg is not None:
+            self.cfg = self.next_cfg
+            self.next_cfg = None
+
+    def cut_short(self, tracked, frame, arrival, plateau_start):
+        """Drop the tracked frame's windows not started when the new decision arrives.
+
+        A window starts once the FRAME has left and its last sample is in, which
+        the model knows only to within a few dozen samples, so both frames are
+        unsettled when a window or the plateau lies that close to the edge.
+        """
+        kept = []
+        for symbol in tracked.symbols:
+            started = max(symbol.window + FFT_SIZE, tracked.release)
+            if abs(started - arrival) < SETTLE_MARGIN:
+                tracked.settled = frame.settled = False
+            if started <= arrival:
+                kept.append(symbol)
+        dropped = len(tracked.symbols) - len(kept)
+        tracked.symbols = kept
+        tracked.windows = [symbol.window for symbol in kept]
+        frame.tracked_start = True
+        if plateau_start - tracked.resume < SETTLE_MARGIN:
+            frame.settled = False
+        return dropped
 
     def check_settled(self, result):
         """Mark frames whose detection could depend on where search restarted.
 
         The block re-enters search when the last window has been read, which
         the model knows only to within a few dozen samples. A frame is
-        settled when every sum that found it starts after that point.
+        settled when every sum that found it starts after that point, or when
+        it was found while the previous frame was tracked.
         """
-        cp = self.cfg.cp
         for previous, frame in zip(result.frames, result.frames[1:]):
+            if frame.tracked_start:
+                continue
+            cp = self.cfg.cp
             plateau_start = frame.decision.first_peak - (256 + 2 * cp)
             earliest = plateau_start - (256 + cp)
-            frame.settled = earliest > previous.reentry
+            if earliest <= previous.reentry:
+                frame.settled = False
 
     def decide(self, start, n0, end):
         cfg = self.cfg
@@ -592,6 +657,8 @@ class StreamModel:
 
         # search resumes once the last window is read and the FRAME has left
         release = decision.section_b_body + 255 + int(np.ceil(DECISION_LATENCY * self.rate / CLOCK_HZ))
+        frame.release = release
+        frame.resume = decision.post_index + self.job_samples + 1
         frame.reentry = max(last_end, release) + self.reentry_margin
         return frame
 

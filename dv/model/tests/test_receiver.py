@@ -219,3 +219,30 @@ def test_far_scan_off_keeps_the_near_placement(table, reach):
     assert decision.far == 0
     assert decision.section_b_body == decision.near_body
     assert decision.start_index - data.truth[0].start_index > rx.XCORR_EARLY_MAX
+
+
+def test_preamble_while_tracking_replaces_the_tracked_frame(table, reference):
+    # the stream reads eight symbols of frames that carry four, so the
+    # next preamble arrives while the first frame is still tracked
+    spec = st.StreamSpec(tid=0, frames=3, data_symbols=3, snr_db=30.0, gap=0, gap_jitter=0, seed=5)
+    data = st.build_stream(spec, table)
+    result = rx.StreamModel(data.codes, rx.StreamConfig(symbols=8), reference, RATE_7MHZ).run()
+    assert not result.false_detections
+    starts = [frame.decision.start_index for frame in result.frames]
+    assert starts[:2] == [truth.start_index for truth in data.truth[:2]]
+
+    first, second = result.frames[:2]
+    assert second.tracked_start
+    arrival = second.decision.post_index + 8
+    assert 0 < len(first.symbols) < 8
+    assert all(max(window + FFT_SIZE, first.release) <= arrival for window in first.windows)
+    assert len(second.symbols) == 8
+
+
+def test_search_resumes_on_cleared_sums_after_the_last_window(table, reference):
+    spec, data = clean_stream(table, 64, frames_count=2)
+    result = rx.StreamModel(data.codes, rx.StreamConfig(), reference, RATE_7MHZ).run()
+    first, second = result.frames
+    assert not second.tracked_start
+    assert len(first.symbols) == 4
+    assert second.decision.first_peak - (256 + 2 * 64) - (256 + 64) > first.reentry
