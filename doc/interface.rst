@@ -640,7 +640,8 @@ A SYMBOL record is ambiguous in three cases.
   ``phi_prev`` and the angle error of a pilot near the noise level.
 * The previous record of the frame is ambiguous, and one of the sign sets
   it could have taken (its close pilots flipped) gives a ``phi_prev`` under
-  which a pilot of this symbol is decided differently.
+  which a pilot of this symbol is decided differently or within the same
+  margin.
 
 The ``low`` bit is ambiguous when ``|M(d_pk) - 2 THR128|`` is at most
 2^-10 of ``2 THR128`` (``M`` and ``THR128`` on the same scale). The metric
