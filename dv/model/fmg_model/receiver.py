@@ -206,6 +206,25 @@ def sign_choices(signs, margins):
     return choices
 
 
+def track_signs(pilots, previous_phase, alternates):
+    """The model's pilot signs, and the phases that other sign sets the block may reach would give.
+
+    Other sets come from pilots near the decision axis and from the phases
+    the previous symbol could have taken instead.
+    """
+    signs, margins = pilot_signs(pilots, previous_phase)
+    others = sign_choices(signs, margins)
+    for alternate in alternates:
+        alternate_signs, alternate_margins = pilot_signs(pilots, alternate)
+        others.append(alternate_signs)
+        others += sign_choices(alternate_signs, alternate_margins)
+    unique = []
+    for choice in others:
+        if choice != signs and choice not in unique:
+            unique.append(choice)
+    return signs, [common_phase(pilots, choice) for choice in unique[:ALTERNATES_MAX]]
+
+
 def parabola(c_minus, c_zero, c_plus):
     curvature = c_minus - 2 * c_zero + c_plus
     if curvature >= 0:
@@ -612,22 +631,8 @@ class StreamModel:
                 return None
             values = self.window_values(start, field_value)
             raw_pilots = {p: values[bin_of(p)] / estimate[bin_of(p)] for p in PILOTS}
-            signs, margins = pilot_signs(raw_pilots, previous_phase)
-
-            # Other sign sets the block may reach: pilots near the decision axis,
-            # and the phases the previous symbol could have taken instead.
-            others = sign_choices(signs, margins)
-            for alternate in alternates:
-                alternate_signs, alternate_margins = pilot_signs(raw_pilots, alternate)
-                if alternate_signs != signs:
-                    others.append(alternate_signs)
-                others += sign_choices(alternate_signs, alternate_margins)
-            unique = []
-            for choice in others:
-                if choice != signs and choice not in unique:
-                    unique.append(choice)
-            ambiguous = weak_pilot or bool(unique)
-            alternates = [common_phase(raw_pilots, choice) for choice in unique[:ALTERNATES_MAX]]
+            signs, alternates = track_signs(raw_pilots, previous_phase, alternates)
+            ambiguous = weak_pilot or bool(alternates)
 
             pilots = {p: signs[p] * raw_pilots[p] for p in PILOTS}
             phase = common_phase(raw_pilots, signs)

@@ -246,3 +246,22 @@ def test_search_resumes_on_cleared_sums_after_the_last_window(table, reference):
     assert not second.tracked_start
     assert len(first.symbols) == 4
     assert second.decision.first_peak - (256 + 2 * 64) - (256 + 64) > first.reentry
+
+
+def test_track_signs_follows_the_previous_alternatives():
+    pilots = {p: np.exp(0.1j) for p in rx.PILOTS}
+    pilots[38] = np.exp(1.2j)
+
+    # clear decisions and no earlier doubt
+    signs, alternates = rx.track_signs(pilots, 0.0, [])
+    assert all(sign == 1.0 for sign in signs.values())
+    assert alternates == []
+
+    # an earlier symbol that may have ended 0.5 rad further on flips pilot 38
+    signs, alternates = rx.track_signs(pilots, 0.0, [-0.5])
+    assert len(alternates) == 1
+    assert alternates[0] != pytest.approx(rx.common_phase(pilots, signs))
+
+    # an alternative that changes no decision leaves the record defined
+    signs, alternates = rx.track_signs(pilots, 0.0, [0.2])
+    assert alternates == []
