@@ -112,10 +112,10 @@ def small_cases():
         ),
         Case(
             "echo",
-            "SUI-6 delays with the 14 us echo 3 dB above the first path, 1/8 prefix",
+            "SUI-6 delays with the 14 us echo 1 dB above the first path, 1/8 prefix",
             [
-                stream(0, cp=32, snr_db=25.0, static_taps=((0.0, 14.0, 20.0), (0.0, 3.0, -8.0))),
-                stream(1, cp=32, rate=RATE_10MHZ, snr_db=25.0, static_taps=((0.0, 14.0, 20.0), (0.0, 3.0, -8.0))),
+                stream(0, cp=32, snr_db=25.0, static_taps=((0.0, 14.0, 20.0), (0.0, 1.0, -8.0))),
+                stream(1, cp=32, rate=RATE_10MHZ, snr_db=25.0, static_taps=((0.0, 14.0, 20.0), (0.0, 1.0, -8.0))),
             ],
             committed=True,
         ),

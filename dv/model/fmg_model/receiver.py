@@ -9,7 +9,7 @@ from .params import CLOCK_HZ, FFT_SIZE, PILOTS, USED, bin_of
 FRAC_BITS = 13
 ONE = 1 << FRAC_BITS
 THR_ONE = 1 << 16
-DECISION_LATENCY = 26000
+DECISION_LATENCY = 26400
 POST_MARGIN = 16
 PLATEAU_HOLD = 16
 SEARCH_HALF_MAX = 32
@@ -102,7 +102,6 @@ class Reference:
         self.time = np.fft.ifft(self.table) * (FFT_SIZE / 16)
         ref = self.time[:SIGN_LENGTH]
         self.signs = np.where(ref.real >= 0, 1.0, -1.0) - 1j * np.where(ref.imag >= 0, 1.0, -1.0)
-        self.short_signs = self.signs[:FAR_LENGTH]
 
     def with_prefix(self, cp):
         return np.concatenate([self.time[FFT_SIZE - cp :], self.time])
@@ -526,10 +525,10 @@ class StreamModel:
             return decision
 
         # first arrival from the sign cross-correlation
-        def correlation_power(lags, signs):
+        def correlation_power(lags, signs, first=0):
             power = np.empty(len(lags))
             for position, lag in enumerate(lags):
-                begin = peak - 255 + lag - low
+                begin = peak - 255 + lag + first - low
                 segment = clean[begin : begin + len(signs)]
                 power[position] = abs(np.sum(segment * signs)) ** 2
             return power
@@ -552,20 +551,27 @@ class StreamModel:
         near_body = peak - 255 + arrival
         body = near_body
 
-        # far scan with the short reference, which sees no replica 128 lags ahead
+        # Far scan on the two reference halves apart. A replica 128 lags ahead
+        # of a path reaches the second half only, through section B's prefix.
         reach = cfg.reach
         if reach > early and strongest > 0:
             far_lags = np.arange(-reach, -early)
-            far_power = 4 * correlation_power(far_lags, self.reference.short_signs)
-            crossing = np.nonzero(far_power >= threshold)[0]
-            scanned = far_power if not len(crossing) else far_power[: int(crossing[0]) + 1]
-            margin = min(margin, float(np.min(np.abs(scanned - threshold)) / threshold))
+            first_half = 4 * correlation_power(far_lags, self.reference.signs[:FAR_LENGTH])
+            second_half = 4 * correlation_power(far_lags, self.reference.signs[FAR_LENGTH:], FAR_LENGTH)
+            weaker = np.minimum(first_half, second_half)
+            level = strongest / 2
+            crossing = np.nonzero(weaker >= level)[0]
+            scanned = weaker if not len(crossing) else weaker[: int(crossing[0]) + 1]
+            margin = min(margin, float(np.min(np.abs(scanned - level)) / level))
             if len(crossing):
                 far_chosen = int(crossing[0])
                 decision.far = 1
                 decision.far_lag = int(far_lags[far_chosen])
                 body = peak - 255 + decision.far_lag
-                frac = fraction(far_power, far_chosen)
+                frac = fraction(first_half + second_half, far_chosen)
+
+                # the near window could sit on the first path's replica, so it takes the near peak
+                near_body = peak - 255 + int(lags[int(np.argmax(power))])
 
         decision.found = True
         decision.arrival_lag = arrival

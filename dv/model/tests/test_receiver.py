@@ -187,7 +187,7 @@ def test_ambiguity_in_faded_frames(table, reference):
 def echo_stream(table, rate, config):
     spec = st.StreamSpec(
         tid=0, cp=32, rate=rate, frames=1, data_symbols=3, snr_db=25.0, gap=900, seed=11,
-        static_taps=((0.0, 14.0, 20.0), (0.0, 3.0, -8.0)),
+        static_taps=((0.0, 14.0, 20.0), (0.0, 1.0, -8.0)),
     )
     data = st.build_stream(spec, table)
     return data, rx.StreamModel(data.codes, config, reference_of(table), rate).run()
@@ -206,10 +206,22 @@ def test_far_scan_places_the_frame_on_the_first_path(table, rate):
     assert abs(decision.start_index - truth.start_index) <= 1
     assert -rx.FAR_REACH_MAX <= decision.far_lag < -rx.StreamConfig().early
 
-    # the windows stay on the strong echo
+    # the windows stay on the strong echo, at the near peak
     frame = result.frames[0]
-    assert decision.near_body - decision.section_b_body == decision.arrival_lag - decision.far_lag
+    assert decision.section_b_body - decision.start_index == 256 + 2 * 32
+    assert abs(decision.near_body - (truth.start_index + 256 + 2 * 32) - round(14e-6 * rate)) <= 1
     assert frame.section_b_window == decision.near_body - rx.StreamConfig().backoff
+
+
+def test_far_scan_misses_a_first_path_more_than_3_db_down(table):
+    spec = st.StreamSpec(
+        tid=0, cp=32, rate=RATE_7MHZ, frames=1, data_symbols=3, snr_db=25.0, gap=900, seed=11,
+        static_taps=((0.0, 14.0), (0.0, 4.0)),
+    )
+    data = st.build_stream(spec, table)
+    decision = rx.StreamModel(data.codes, rx.StreamConfig(cp_sel=1), reference_of(table), RATE_7MHZ).run().frames[0].decision
+    assert decision.far == 0
+    assert decision.start_index - data.truth[0].start_index == 112
 
 
 @pytest.mark.parametrize("reach", [0, 32])
