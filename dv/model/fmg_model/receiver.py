@@ -147,12 +147,12 @@ class IntSums:
 def cfo_estimate(p64a, p128a, p128b):
     e64 = float(np.angle(p64a)) * 2 / np.pi
     e128 = float(np.angle(p128a + p128b)) / np.pi
-    best = None
+    unwrapped = None
     for k in (0, -1, 1):
         candidate = e128 + 2 * k
-        if best is None or abs(candidate - e64) < abs(best - e64):
-            best = candidate
-    return best
+        if unwrapped is None or abs(candidate - e64) < abs(unwrapped - e64):
+            unwrapped = candidate
+    return unwrapped + (e64 - unwrapped) / 8
 
 
 def cfo_field(offset):

@@ -277,3 +277,10 @@ def test_track_signs_follows_the_previous_alternatives():
     # an alternative that changes no decision leaves the record defined
     signs, alternates = rx.track_signs(pilots, 0.0, [0.2])
     assert alternates == []
+
+
+@pytest.mark.parametrize("e64,e128,expected", [(0.30, 0.26, 0.265), (1.1, -0.88, 1.1175), (-1.5, 0.46, -1.535)])
+def test_cfo_weights_the_lag_64_estimate_by_an_eighth(e64, e128, expected):
+    p64a = np.exp(1j * np.pi / 2 * e64)
+    p128 = np.exp(1j * np.pi * e128)
+    assert rx.cfo_estimate(p64a, p128, p128) == pytest.approx(expected)
