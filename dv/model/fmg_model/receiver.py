@@ -255,6 +255,7 @@ class Decision:
     low_ambiguous: bool = False
     metric_field: int = 0
     exponent: int = 0
+    first_peak_power: int = 0
 
 
 @dataclass
@@ -311,11 +312,12 @@ class StreamModel:
     def sums(self, start, stop, lag, window):
         return IntSums(self.re[start:stop], self.im[start:stop], lag, window)
 
-    def find_plateau(self, start, resume=0):
+    def find_plateau(self, start, resume=0, power_floor=None):
         """Next plateau after the correlator start: (first sample, end, too long) or None.
 
         Samples before resume are not compared. The sums of a compared sample
         reach back less than RESUME_REACH samples, so they are built from there.
+        With power_floor (TRACK) a plateau starts only where 16 R128 reaches it.
         """
         cp = self.cfg.cp
         gate = max(start + 255 + cp, resume)
@@ -326,8 +328,11 @@ class StreamModel:
             short = self.sums(start, stop, 64, 192 + cp)
             metric = short.metric()
             above = (metric * THR_ONE >= self.cfg.thr64) & (short.r > 0)
+            opens = above
+            if power_floor is not None:
+                opens = above & (16 * self.sums(start, stop, 128, 128 + cp).r_int >= power_floor)
             first = max(gate - start, 0)
-            hits = np.nonzero(above[first:])[0]
+            hits = np.nonzero(opens[first:])[0]
             if len(hits):
                 # The plateau's last sample is the PLATEAU_HOLD-th in a row
                 # below the threshold, and it still competes for the first peak.
@@ -351,15 +356,20 @@ class StreamModel:
         result = StreamResult()
         frame_count = 0
         resume = start
-        tracked = None
+        # the frame whose windows are due, and whether the stream tracks it
+        open_frame = None
+        tracking = False
         while start < self.count:
-            plateau = self.find_plateau(start, resume)
+            floor = open_frame.decision.first_peak_power if tracking else None
+            plateau = self.find_plateau(start, resume, floor)
 
-            # the tracked frame's last window is read first: back to search, sums cleared
-            if tracked is not None and (plateau is None or plateau[0] >= tracked.reentry):
-                start = resume = tracked.reentry
-                tracked = None
-                self.enter_search()
+            # the open frame's last window is read first
+            if open_frame is not None and (plateau is None or plateau[0] >= open_frame.reentry):
+                if tracking:
+                    start = resume = open_frame.reentry
+                    self.enter_search()
+                open_frame = None
+                tracking = False
                 continue
             if plateau is None:
                 break
@@ -368,50 +378,63 @@ class StreamModel:
             if too_long:
                 result.false_detections.append(("plateau", end))
                 start = resume = end + 1
-                tracked = None
+                open_frame = None
+                tracking = False
                 self.enter_search()
                 continue
 
             decision = self.decide(base, n0, end)
             if decision is None:
                 break
+            arrival = decision.post_index + self.job_samples
+            is_open = open_frame is not None and arrival < open_frame.reentry
             if not decision.found:
+                # The sums run on after a false decision. With a frame open the
+                # stream goes back to TRACK, otherwise to SEARCH, which clears
+                # them only for a new prefix.
                 result.false_detections.append(("metric", decision.post_index))
-                start = resume = decision.post_index + self.job_samples + 1
-                tracked = None
-                self.enter_search()
+                resume = arrival + 1
+                tracking = is_open
+                if not is_open:
+                    open_frame = None
+                    if self.enter_search():
+                        start = resume
                 continue
 
             frame = self.demodulate(decision, frame_count)
             if frame is None:
                 break
-            arrival = decision.post_index + self.job_samples
             dropped = None
-            if tracked is not None:
-                dropped = self.cut_short(tracked, frame, arrival, n0)
+            if result.frames:
+                dropped = self.cut_short(result.frames[-1], frame, arrival, n0, tracking)
             result.frames.append(frame)
             frame_count += 1
 
-            # The stream searches on the same sums while it tracks the frame. When
-            # the replaced frame's last window was already started, its end sends
-            # the stream to search instead, while the new frame is read.
-            if dropped == 0:
-                start = resume = max(tracked.reentry, arrival + 1)
-                tracked = None
+            # The stream searches on the same sums while it tracks the new frame.
+            # When the replaced frame's last window was started but ends after
+            # this decision, that end sends the stream to search instead.
+            if is_open and dropped == 0:
+                start = resume = max(open_frame.reentry, arrival + 1)
+                open_frame = frame
+                tracking = False
                 self.enter_search()
                 continue
-            tracked = frame
+            open_frame = frame
+            tracking = True
             resume = arrival + 1
         self.check_settled(result)
         return result
 
     def enter_search(self):
-        # a register write made while a frame tracks is copied at the next search
-        if self.next_cfg is not None:
-            self.cfg = self.next_cfg
-            self.next_cfg = None
+        """Copy a register write made while a frame tracked; True when the prefix changed."""
+        if self.next_cfg is None:
+            return False
+        changed = self.next_cfg.cp_sel != self.cfg.cp_sel
+        self.cfg = self.next_cfg
+        self.next_cfg = None
+        return changed
 
-    def cut_short(self, tracked, frame, arrival, plateau_start):
+    def cut_short(self, tracked, frame, arrival, plateau_start, tracking):
         """Drop the tracked frame's windows not started when the new decision arrives.
 
         A window starts once the FRAME has left and its last sample is in, which
@@ -428,8 +451,8 @@ class StreamModel:
         dropped = len(tracked.symbols) - len(kept)
         tracked.symbols = kept
         tracked.windows = [symbol.window for symbol in kept]
-        frame.tracked_start = True
-        if plateau_start - tracked.resume < SETTLE_MARGIN:
+        frame.tracked_start = tracking
+        if tracking and plateau_start - tracked.resume < SETTLE_MARGIN:
             frame.settled = False
         return dropped
 
@@ -461,6 +484,7 @@ class StreamModel:
         short_sums = self.sums(start, min(self.count, end + 1), 64, 192 + cp)
         m128 = long_sums.metric()
         first_peak = n0 + int(np.argmax(m128[n0 - start : end - start]))
+        first_peak_power = int(long_sums.r_int[first_peak - start])
         predicted_end = first_peak + 256 + cp
         post_index = predicted_end + half + POST_MARGIN
         if post_index >= self.count:
@@ -480,6 +504,7 @@ class StreamModel:
             predicted_end=predicted_end,
             cfo=field_value / ONE,
             cfo_field=field_value,
+            first_peak_power=first_peak_power,
         )
 
         # derotated job buffer, zero before the correlator start

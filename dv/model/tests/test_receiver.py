@@ -284,3 +284,15 @@ def test_cfo_weights_the_lag_64_estimate_by_an_eighth(e64, e128, expected):
     p64a = np.exp(1j * np.pi / 2 * e64)
     p128 = np.exp(1j * np.pi * e128)
     assert rx.cfo_estimate(p64a, p128, p128) == pytest.approx(expected)
+
+
+@pytest.mark.parametrize("cp", [64, 8])
+def test_burst_end_while_tracking_gives_no_frame(table, reference, cp):
+    # twelve windows over a six-symbol burst, so the burst's end passes while the frame tracks
+    config = rx.StreamConfig(cp_sel=rx.CP_BY_SEL.index(cp), symbols=12)
+    for seed in (100, 101, 102):
+        spec = st.StreamSpec(tid=0, cp=cp, frames=1, data_symbols=5, snr_db=30.0, gap=6000, seed=seed)
+        data = st.build_stream(spec, table)
+        result = rx.StreamModel(data.codes, config, reference, RATE_7MHZ).run()
+        assert len(result.frames) == 1
+        assert len(result.frames[0].symbols) == 12
