@@ -9,16 +9,24 @@ from .params import CLOCK_HZ, FFT_SIZE, PILOTS, USED, bin_of
 FRAC_BITS = 13
 ONE = 1 << FRAC_BITS
 THR_ONE = 1 << 16
-DECISION_LATENCY = 17000
+DECISION_LATENCY = 26400
 POST_MARGIN = 16
 PLATEAU_HOLD = 16
 SEARCH_HALF_MAX = 32
 XCORR_EARLY_MAX = 48
+FAR_REACH_MAX = 224
+FAR_LENGTH = 64
+RESUME_REACH = 1024
+SETTLE_MARGIN = 64
 XCORR_LATE = 15
 SIGN_LENGTH = 128
 REL_MAX = 65535
 PILOT_PAIRS = (13, 38, 63, 88)
 PILOT_PAIR_SPAN = 101
+SIGN_MARGIN = 2.0**-4
+PILOT_REL_MIN = 2
+LOW_MARGIN = 2.0**-10
+ALTERNATES_MAX = 16
 CP_BY_SEL = (64, 32, 16, 8)
 
 
@@ -37,6 +45,7 @@ class StreamConfig:
     arrival_shift: int = 2
     backoff: int = 4
     symbols: int = 4
+    far_reach: int = 224
 
     @property
     def cp(self):
@@ -50,6 +59,10 @@ class StreamConfig:
     def early(self):
         return min(self.xcorr_early, XCORR_EARLY_MAX)
 
+    @property
+    def reach(self):
+        return min(self.far_reach, FAR_REACH_MAX)
+
     def registers(self):
         config = (
             self.cp_sel
@@ -60,7 +73,7 @@ class StreamConfig:
             | (self.xcorr_early << 24)
         )
         threshold = self.thr64 | (self.thr128 << 16)
-        placement = self.arrival_shift | (self.backoff << 8) | (self.symbols << 16)
+        placement = self.arrival_shift | (self.backoff << 8) | (self.symbols << 16) | (self.far_reach << 24)
         return {"CONFIG": config, "THRESHOLD": threshold, "PLACEMENT": placement}
 
 
@@ -134,12 +147,12 @@ class IntSums:
 def cfo_estimate(p64a, p128a, p128b):
     e64 = float(np.angle(p64a)) * 2 / np.pi
     e128 = float(np.angle(p128a + p128b)) / np.pi
-    best = None
+    unwrapped = None
     for k in (0, -1, 1):
         candidate = e128 + 2 * k
-        if best is None or abs(candidate - e64) < abs(best - e64):
-            best = candidate
-    return best
+        if unwrapped is None or abs(candidate - e64) < abs(unwrapped - e64):
+            unwrapped = candidate
+    return unwrapped + (e64 - unwrapped) / 8
 
 
 def cfo_field(offset):
@@ -158,6 +171,57 @@ def pseudo_exponent(r128_int):
         return -12
     leading = int(r128_int).bit_length() - 1
     return int(np.clip((leading - 33) // 2, -12, 2))
+
+
+def pilot_signs(pilots, phase):
+    """BPSK sign of every pilot against a previous phase, and how close each decision was.
+
+    The margin is |Re(Zp exp(-j phase))| / |Zp|, the cosine of the pilot's
+    angle from the decision axis.
+    """
+    signs = {}
+    margins = {}
+    for p, z in pilots.items():
+        turned = z * np.exp(-1j * phase)
+        signs[p] = 1.0 if turned.real >= 0 else -1.0
+        margins[p] = abs(turned.real) / abs(z) if abs(z) > 0 else 0.0
+    return signs, margins
+
+
+def common_phase(pilots, signs):
+    return float(np.angle(sum(signs[p] * pilots[p] for p in pilots)))
+
+
+def sign_choices(signs, margins):
+    """Every sign set reached by flipping any of the pilots decided within SIGN_MARGIN."""
+    close = [p for p in signs if margins[p] < SIGN_MARGIN]
+    choices = []
+    for mask in range(1, 1 << len(close)):
+        flipped = dict(signs)
+        for bit, p in enumerate(close):
+            if mask >> bit & 1:
+                flipped[p] = -flipped[p]
+        choices.append(flipped)
+    return choices
+
+
+def track_signs(pilots, previous_phase, alternates):
+    """The model's pilot signs, and the phases that other sign sets the block may reach would give.
+
+    Other sets come from pilots near the decision axis and from the phases
+    the previous symbol could have taken instead.
+    """
+    signs, margins = pilot_signs(pilots, previous_phase)
+    others = sign_choices(signs, margins)
+    for alternate in alternates:
+        alternate_signs, alternate_margins = pilot_signs(pilots, alternate)
+        others.append(alternate_signs)
+        others += sign_choices(alternate_signs, alternate_margins)
+    unique = []
+    for choice in others:
+        if choice != signs and choice not in unique:
+            unique.append(choice)
+    return signs, [common_phase(pilots, choice) for choice in unique[:ALTERNATES_MAX]]
 
 
 def parabola(c_minus, c_zero, c_plus):
@@ -180,13 +244,18 @@ class Decision:
     peak_margin: float = 0.0
     arrival_lag: int = 0
     arrival_margin: float = 0.0
+    near_body: int = 0
     section_b_body: int = 0
+    far: int = 0
+    far_lag: int = 0
     start_index: int = 0
     frac: float = 0.0
     frac_field: int = 0
     low: int = 0
+    low_ambiguous: bool = False
     metric_field: int = 0
     exponent: int = 0
+    first_peak_power: int = 0
 
 
 @dataclass
@@ -197,6 +266,7 @@ class SymbolResult:
     delta: float
     values: np.ndarray
     rel: np.ndarray
+    ambiguous: bool = False
 
 
 @dataclass
@@ -206,8 +276,11 @@ class FrameResult:
     windows: list = field(default_factory=list)
     symbols: list = field(default_factory=list)
     section_b_window: int = 0
+    release: int = 0
+    resume: int = 0
     reentry: int = 0
     settled: bool = True
+    tracked_start: bool = False
 
 
 @dataclass
@@ -239,18 +312,27 @@ class StreamModel:
     def sums(self, start, stop, lag, window):
         return IntSums(self.re[start:stop], self.im[start:stop], lag, window)
 
-    def find_plateau(self, start):
-        """Next plateau after the correlator start: (first sample, end, too long) or None."""
+    def find_plateau(self, start, resume=0, power_floor=None):
+        """Next plateau after the correlator start: (first sample, end, too long) or None.
+
+        Samples before resume are not compared. The sums of a compared sample
+        reach back less than RESUME_REACH samples, so they are built from there.
+        With power_floor (TRACK) a plateau starts only where 16 R128 reaches it.
+        """
         cp = self.cfg.cp
-        gate = start + 255 + cp
+        gate = max(start + 255 + cp, resume)
+        start = max(start, resume - RESUME_REACH)
         longest = 256 + 2 * cp
         stop = min(self.count, start + 4096)
         while True:
             short = self.sums(start, stop, 64, 192 + cp)
             metric = short.metric()
             above = (metric * THR_ONE >= self.cfg.thr64) & (short.r > 0)
+            opens = above
+            if power_floor is not None:
+                opens = above & (16 * self.sums(start, stop, 128, 128 + cp).r_int >= power_floor)
             first = max(gate - start, 0)
-            hits = np.nonzero(above[first:])[0]
+            hits = np.nonzero(opens[first:])[0]
             if len(hits):
                 # The plateau's last sample is the PLATEAU_HOLD-th in a row
                 # below the threshold, and it still competes for the first peak.
@@ -273,50 +355,123 @@ class StreamModel:
     def run(self, start=0):
         result = StreamResult()
         frame_count = 0
+        resume = start
+        # the frame whose windows are due, and whether the stream tracks it
+        open_frame = None
+        tracking = False
         while start < self.count:
-            plateau = self.find_plateau(start)
+            floor = open_frame.decision.first_peak_power if tracking else None
+            plateau = self.find_plateau(start, resume, floor)
+
+            # the open frame's last window is read first
+            if open_frame is not None and (plateau is None or plateau[0] >= open_frame.reentry):
+                if tracking:
+                    start = resume = open_frame.reentry
+                    self.enter_search()
+                open_frame = None
+                tracking = False
+                continue
             if plateau is None:
                 break
             n0, end, too_long = plateau
+            base = max(start, resume - RESUME_REACH)
             if too_long:
                 result.false_detections.append(("plateau", end))
-                start = end + 1
+                start = resume = end + 1
+                open_frame = None
+                tracking = False
+                self.enter_search()
                 continue
 
-            decision = self.decide(start, n0, end)
+            decision = self.decide(base, n0, end)
             if decision is None:
                 break
+            arrival = decision.post_index + self.job_samples
+            is_open = open_frame is not None and arrival < open_frame.reentry
             if not decision.found:
+                # The sums run on after a false decision. With a frame open the
+                # stream goes back to TRACK, otherwise to SEARCH, which clears
+                # them only for a new prefix.
                 result.false_detections.append(("metric", decision.post_index))
-                start = decision.post_index + self.job_samples + 1
+                resume = arrival + 1
+                tracking = is_open
+                if not is_open:
+                    open_frame = None
+                    if self.enter_search():
+                        start = resume
                 continue
 
             frame = self.demodulate(decision, frame_count)
             if frame is None:
                 break
+            dropped = None
+            if result.frames:
+                dropped = self.cut_short(result.frames[-1], frame, arrival, n0, tracking)
             result.frames.append(frame)
             frame_count += 1
-            start = frame.reentry
 
-            # a register write made while the first frame tracks is copied at the next search
-            if self.next_cfg is not None:
-                self.cfg = self.next_cfg
-                self.next_cfg = None
+            # The stream searches on the same sums while it tracks the new frame.
+            # When the replaced frame's last window was started but ends after
+            # this decision, that end sends the stream to search instead.
+            if is_open and dropped == 0:
+                start = resume = max(open_frame.reentry, arrival + 1)
+                open_frame = frame
+                tracking = False
+                self.enter_search()
+                continue
+            open_frame = frame
+            tracking = True
+            resume = arrival + 1
         self.check_settled(result)
         return result
+
+    def enter_search(self):
+        """Copy a register write made while a frame tracked; True when the prefix changed."""
+        if self.next_cfg is None:
+            return False
+        changed = self.next_cfg.cp_sel != self.cfg.cp_sel
+        self.cfg = self.next_cfg
+        self.next_cfg = None
+        return changed
+
+    def cut_short(self, tracked, frame, arrival, plateau_start, tracking):
+        """Drop the tracked frame's windows not started when the new decision arrives.
+
+        A window starts once the FRAME has left and its last sample is in, which
+        the model knows only to within a few dozen samples, so both frames are
+        unsettled when a window or the plateau lies that close to the edge.
+        """
+        kept = []
+        for symbol in tracked.symbols:
+            started = max(symbol.window + FFT_SIZE, tracked.release)
+            if abs(started - arrival) < SETTLE_MARGIN:
+                tracked.settled = frame.settled = False
+            if started <= arrival:
+                kept.append(symbol)
+        dropped = len(tracked.symbols) - len(kept)
+        tracked.symbols = kept
+        tracked.windows = [symbol.window for symbol in kept]
+        frame.tracked_start = tracking
+        if tracking and plateau_start - tracked.resume < SETTLE_MARGIN:
+            frame.settled = False
+        return dropped
 
     def check_settled(self, result):
         """Mark frames whose detection could depend on where search restarted.
 
         The block re-enters search when the last window has been read, which
         the model knows only to within a few dozen samples. A frame is
-        settled when every sum that found it starts after that point.
+        settled when every sum that found it starts after that point, or when
+        it was found while the previous frame was tracked.
         """
-        cp = self.cfg.cp
         for previous, frame in zip(result.frames, result.frames[1:]):
+            if frame.tracked_start:
+                continue
+            cp = self.cfg.cp
             plateau_start = frame.decision.first_peak - (256 + 2 * cp)
             earliest = plateau_start - (256 + cp)
-            frame.settled = earliest > previous.reentry
+            if earliest <= previous.reentry:
+                frame.settled = False
 
     def decide(self, start, n0, end):
         cfg = self.cfg
@@ -329,6 +484,7 @@ class StreamModel:
         short_sums = self.sums(start, min(self.count, end + 1), 64, 192 + cp)
         m128 = long_sums.metric()
         first_peak = n0 + int(np.argmax(m128[n0 - start : end - start]))
+        first_peak_power = int(long_sums.r_int[first_peak - start])
         predicted_end = first_peak + 256 + cp
         post_index = predicted_end + half + POST_MARGIN
         if post_index >= self.count:
@@ -348,6 +504,7 @@ class StreamModel:
             predicted_end=predicted_end,
             cfo=field_value / ONE,
             cfo_field=field_value,
+            first_peak_power=first_peak_power,
         )
 
         # derotated job buffer, zero before the correlator start
@@ -393,30 +550,64 @@ class StreamModel:
             return decision
 
         # first arrival from the sign cross-correlation
+        def correlation_power(lags, signs, first=0):
+            power = np.empty(len(lags))
+            for position, lag in enumerate(lags):
+                begin = peak - 255 + lag + first - low
+                segment = clean[begin : begin + len(signs)]
+                power[position] = abs(np.sum(segment * signs)) ** 2
+            return power
+
+        def fraction(power, chosen):
+            if 0 < chosen < len(power) - 1:
+                return parabola(power[chosen - 1], power[chosen], power[chosen + 1])
+            return 0.0
+
         lags = np.arange(-early, XCORR_LATE + 1)
-        power = np.empty(len(lags))
-        for position, lag in enumerate(lags):
-            begin = peak - 255 + lag - low
-            segment = clean[begin : begin + SIGN_LENGTH]
-            power[position] = abs(np.sum(segment * self.reference.signs)) ** 2
-        threshold = power.max() * 2.0 ** (-cfg.arrival_shift)
+        power = correlation_power(lags, self.reference.signs)
+        strongest = power.max()
+        threshold = strongest * 2.0 ** (-cfg.arrival_shift)
         chosen = int(np.nonzero(power >= threshold)[0][0])
         arrival = int(lags[chosen])
+        margin = 1.0
         if threshold > 0:
-            decision.arrival_margin = float(np.min(np.abs(power[: chosen + 1] - threshold)) / threshold)
-        if 0 < chosen < len(lags) - 1:
-            frac = parabola(power[chosen - 1], power[chosen], power[chosen + 1])
-        else:
-            frac = 0.0
+            margin = float(np.min(np.abs(power[: chosen + 1] - threshold)) / threshold)
+        frac = fraction(power, chosen)
+        near_body = peak - 255 + arrival
+        body = near_body
 
-        body = peak - 255 + arrival
+        # Far scan on the two reference halves apart. A replica 128 lags ahead
+        # of a path reaches the second half only, through section B's prefix.
+        reach = cfg.reach
+        if reach > early and strongest > 0:
+            far_lags = np.arange(-reach, -early)
+            first_half = 4 * correlation_power(far_lags, self.reference.signs[:FAR_LENGTH])
+            second_half = 4 * correlation_power(far_lags, self.reference.signs[FAR_LENGTH:], FAR_LENGTH)
+            weaker = np.minimum(first_half, second_half)
+            level = strongest / 2
+            crossing = np.nonzero(weaker >= level)[0]
+            scanned = weaker if not len(crossing) else weaker[: int(crossing[0]) + 1]
+            margin = min(margin, float(np.min(np.abs(scanned - level)) / level))
+            if len(crossing):
+                far_chosen = int(crossing[0])
+                decision.far = 1
+                decision.far_lag = int(far_lags[far_chosen])
+                body = peak - 255 + decision.far_lag
+                frac = fraction(first_half + second_half, far_chosen)
+
+                # the near window could sit on the first path's replica, so it takes the near peak
+                near_body = peak - 255 + int(lags[int(np.argmax(power))])
+
         decision.found = True
         decision.arrival_lag = arrival
+        decision.arrival_margin = margin if threshold > 0 else 0.0
+        decision.near_body = near_body
         decision.section_b_body = body
         decision.start_index = body - 256 - 2 * cp
         decision.frac = frac
         decision.frac_field = int(np.clip(round_half_up(frac * 128), -128, 127))
         decision.low = int(peak_metric * THR_ONE < 2 * cfg.thr128)
+        decision.low_ambiguous = abs(peak_metric * THR_ONE - 2 * cfg.thr128) <= LOW_MARGIN * 2 * cfg.thr128
         decision.metric_field = int(min(31, np.floor(32 * peak_metric)))
         return decision
 
@@ -428,7 +619,7 @@ class StreamModel:
         cfg = self.cfg
         cp = cfg.cp
         field_value = decision.cfo_field
-        body = decision.section_b_body
+        body = decision.near_body
         section_b_window = body - cfg.backoff
         frame = FrameResult(decision=decision, frame_count=frame_count, section_b_window=section_b_window)
 
@@ -444,8 +635,8 @@ class StreamModel:
         for k in USED:
             if k % 2 and abs(k) >= 3:
                 estimate[bin_of(k)] = (estimate[bin_of(k - 1)] + estimate[bin_of(k + 1)]) / 2
-        estimate[bin_of(1)] = estimate[bin_of(2)]
-        estimate[bin_of(-1)] = estimate[bin_of(-2)]
+        estimate[bin_of(1)] = (estimate[bin_of(-2)] + 3 * estimate[bin_of(2)]) / 4
+        estimate[bin_of(-1)] = (3 * estimate[bin_of(-2)] + estimate[bin_of(2)]) / 4
         odd = np.array([k for k in USED if k % 2])
         noise = float(np.sum(np.abs(received[bin_of(odd)]) ** 2) / 100)
         if noise > 0:
@@ -458,6 +649,8 @@ class StreamModel:
         shift = 0
         pending = []
         previous_phase = 0.0
+        alternates = []
+        weak_pilot = bool(np.any(rel[bin_of(np.array(PILOTS))] < PILOT_REL_MIN))
         last_end = section_b_window + FFT_SIZE - 1
         for symbol in range(cfg.symbols):
             for when, step in list(pending):
@@ -468,19 +661,27 @@ class StreamModel:
             if start + FFT_SIZE > self.count:
                 return None
             values = self.window_values(start, field_value)
-            pilots = {}
-            for p in PILOTS:
-                z = values[bin_of(p)] / estimate[bin_of(p)]
-                sign = 1.0 if (z * np.exp(-1j * previous_phase)).real >= 0 else -1.0
-                pilots[p] = sign * z
-            phase = float(np.angle(sum(pilots.values())))
+            raw_pilots = {p: values[bin_of(p)] / estimate[bin_of(p)] for p in PILOTS}
+            signs, alternates = track_signs(raw_pilots, previous_phase, alternates)
+            ambiguous = weak_pilot or bool(alternates)
+
+            pilots = {p: signs[p] * raw_pilots[p] for p in PILOTS}
+            phase = common_phase(raw_pilots, signs)
             pair_sum = sum(pilots[p] * np.conj(pilots[-p]) for p in PILOT_PAIRS)
             delta = float(np.angle(pair_sum)) * FFT_SIZE / (2 * np.pi * PILOT_PAIR_SPAN)
             k = USED.astype(float)
             correction = np.exp(-1j * (phase + 2 * np.pi * k * delta / FFT_SIZE))
             equalized = values[bin_of(USED)] / estimate[bin_of(USED)] * correction
             frame.symbols.append(
-                SymbolResult(symbol=symbol, window=start, phase=phase, delta=delta, values=equalized, rel=rel[bin_of(USED)])
+                SymbolResult(
+                    symbol=symbol,
+                    window=start,
+                    phase=phase,
+                    delta=delta,
+                    values=equalized,
+                    rel=rel[bin_of(USED)],
+                    ambiguous=ambiguous,
+                )
             )
             frame.windows.append(start)
             last_end = start + FFT_SIZE - 1
@@ -491,7 +692,9 @@ class StreamModel:
                 pending.append((symbol + self.slip_lag, 1))
 
         # search resumes once the last window is read and the FRAME has left
-        release = body + 255 + int(np.ceil(DECISION_LATENCY * self.rate / CLOCK_HZ))
+        release = decision.section_b_body + 255 + int(np.ceil(DECISION_LATENCY * self.rate / CLOCK_HZ))
+        frame.release = release
+        frame.resume = decision.post_index + self.job_samples + 1
         frame.reentry = max(last_end, release) + self.reentry_margin
         return frame
 

@@ -88,9 +88,10 @@ def test_clean_frames_decode(table, reference, cp, rate):
             sent = truth.frame_data.symbol_freq[symbol.symbol][bin_of(USED)]
             error = np.abs(symbol.values - sent)
             assert np.sqrt(np.mean(error**2)) < 0.02
-            # H(+-1) copies H(+-2), which misses the backoff's phase slope by one subcarrier
-            assert np.max(error) < 0.12
+            assert np.max(error) < 0.02
             assert abs(symbol.delta) < 0.02
+            assert not symbol.ambiguous
+        assert not decision.low_ambiguous
 
 
 def test_pseudo_exponent():
@@ -131,6 +132,167 @@ def test_slips_follow_a_clock_error(table, reference):
 
 def test_register_words_match_reset_values():
     words = rx.StreamConfig().registers()
-    assert words == {"CONFIG": 0x20202114, "THRESHOLD": 0x40006000, "PLACEMENT": 0x00040402}
+    assert words == {"CONFIG": 0x20202114, "THRESHOLD": 0x40006000, "PLACEMENT": 0xE0040402}
     assert rx.StreamConfig(search_half=40, xcorr_early=60).half == 32
     assert rx.StreamConfig(search_half=40, xcorr_early=60).early == 48
+
+
+def test_pilot_sign_margins():
+    pilots = {13: 1.0 + 0.0j, 38: 0.03 + 1.0j, -13: -1.0 + 0.2j}
+    signs, margins = rx.pilot_signs(pilots, 0.0)
+    assert signs == {13: 1.0, 38: 1.0, -13: -1.0}
+    assert margins[13] == pytest.approx(1.0)
+    assert margins[38] == pytest.approx(0.03 / abs(0.03 + 1.0j))
+
+    # only the pilot near the axis may flip
+    choices = rx.sign_choices(signs, margins)
+    assert choices == [{13: 1.0, 38: -1.0, -13: -1.0}]
+
+    # against a previous phase of pi/2 the roles change
+    signs, margins = rx.pilot_signs(pilots, np.pi / 2)
+    assert signs[38] == 1.0 and margins[38] > 0.99
+    assert margins[13] < rx.SIGN_MARGIN
+
+
+def test_two_close_pilots_give_three_other_sign_sets():
+    signs = {13: 1.0, 38: -1.0, 63: 1.0}
+    margins = {13: 0.01, 38: 0.02, 63: 0.5}
+    choices = rx.sign_choices(signs, margins)
+    assert len(choices) == 3
+    assert all(choice[63] == 1.0 for choice in choices)
+    assert signs not in choices
+
+
+def test_ambiguity_in_faded_frames(table, reference):
+    # SUI-3 at 10 dB fades a pilot below the noise now and then
+    spec = st.StreamSpec(tid=0, frames=12, data_symbols=3, sui=3, snr_db=10.0, gap=900, seed=1004)
+    data = st.build_stream(spec, table)
+    result = rx.StreamModel(data.codes, rx.StreamConfig(), reference, RATE_7MHZ).run()
+    assert len(result.frames) >= 10
+    pilot_positions = np.searchsorted(USED, rx.PILOTS)
+    flagged = 0
+    for frame in result.frames:
+        weak = bool(np.any(frame.symbols[0].rel[pilot_positions] < rx.PILOT_REL_MIN))
+        for symbol in frame.symbols:
+            if weak:
+                assert symbol.ambiguous
+            flagged += symbol.ambiguous
+        decision = frame.decision
+        low_distance = abs(decision.peak_metric * rx.THR_ONE - 2 * rx.StreamConfig().thr128)
+        assert decision.low_ambiguous == (low_distance <= rx.LOW_MARGIN * 2 * rx.StreamConfig().thr128)
+    symbols = sum(len(frame.symbols) for frame in result.frames)
+    assert 0 < flagged < symbols / 2
+
+
+def echo_stream(table, rate, config):
+    spec = st.StreamSpec(
+        tid=0, cp=32, rate=rate, frames=1, data_symbols=3, snr_db=25.0, gap=900, seed=11,
+        static_taps=((0.0, 14.0, 20.0), (0.0, 1.0, -8.0)),
+    )
+    data = st.build_stream(spec, table)
+    return data, rx.StreamModel(data.codes, config, reference_of(table), rate).run()
+
+
+def reference_of(table):
+    return rx.Reference(rx.table_codes_from(frames.section_b_freq(table)))
+
+
+@pytest.mark.parametrize("rate", [RATE_7MHZ, RATE_10MHZ])
+def test_far_scan_places_the_frame_on_the_first_path(table, rate):
+    data, result = echo_stream(table, rate, rx.StreamConfig(cp_sel=1))
+    decision = result.frames[0].decision
+    truth = data.truth[0]
+    assert decision.far == 1
+    assert abs(decision.start_index - truth.start_index) <= 1
+    assert -rx.FAR_REACH_MAX <= decision.far_lag < -rx.StreamConfig().early
+
+    # the windows stay on the strong echo, at the near peak
+    frame = result.frames[0]
+    assert decision.section_b_body - decision.start_index == 256 + 2 * 32
+    assert abs(decision.near_body - (truth.start_index + 256 + 2 * 32) - round(14e-6 * rate)) <= 1
+    assert frame.section_b_window == decision.near_body - rx.StreamConfig().backoff
+
+
+def test_far_scan_misses_a_first_path_more_than_3_db_down(table):
+    spec = st.StreamSpec(
+        tid=0, cp=32, rate=RATE_7MHZ, frames=1, data_symbols=3, snr_db=25.0, gap=900, seed=11,
+        static_taps=((0.0, 14.0), (0.0, 4.0)),
+    )
+    data = st.build_stream(spec, table)
+    decision = rx.StreamModel(data.codes, rx.StreamConfig(cp_sel=1), reference_of(table), RATE_7MHZ).run().frames[0].decision
+    assert decision.far == 0
+    assert decision.start_index - data.truth[0].start_index == 112
+
+
+@pytest.mark.parametrize("reach", [0, 32])
+def test_far_scan_off_keeps_the_near_placement(table, reach):
+    data, result = echo_stream(table, RATE_7MHZ, rx.StreamConfig(cp_sel=1, far_reach=reach))
+    decision = result.frames[0].decision
+    assert decision.far == 0
+    assert decision.section_b_body == decision.near_body
+    assert decision.start_index - data.truth[0].start_index > rx.XCORR_EARLY_MAX
+
+
+def test_preamble_while_tracking_replaces_the_tracked_frame(table, reference):
+    # the stream reads eight symbols of frames that carry four, so the
+    # next preamble arrives while the first frame is still tracked
+    spec = st.StreamSpec(tid=0, frames=3, data_symbols=3, snr_db=30.0, gap=0, gap_jitter=0, seed=5)
+    data = st.build_stream(spec, table)
+    result = rx.StreamModel(data.codes, rx.StreamConfig(symbols=8), reference, RATE_7MHZ).run()
+    assert not result.false_detections
+    starts = [frame.decision.start_index for frame in result.frames]
+    assert starts[:2] == [truth.start_index for truth in data.truth[:2]]
+
+    first, second = result.frames[:2]
+    assert second.tracked_start
+    arrival = second.decision.post_index + 8
+    assert 0 < len(first.symbols) < 8
+    assert all(max(window + FFT_SIZE, first.release) <= arrival for window in first.windows)
+    assert len(second.symbols) == 8
+
+
+def test_search_resumes_on_cleared_sums_after_the_last_window(table, reference):
+    spec, data = clean_stream(table, 64, frames_count=2)
+    result = rx.StreamModel(data.codes, rx.StreamConfig(), reference, RATE_7MHZ).run()
+    first, second = result.frames
+    assert not second.tracked_start
+    assert len(first.symbols) == 4
+    assert second.decision.first_peak - (256 + 2 * 64) - (256 + 64) > first.reentry
+
+
+def test_track_signs_follows_the_previous_alternatives():
+    pilots = {p: np.exp(0.1j) for p in rx.PILOTS}
+    pilots[38] = np.exp(1.2j)
+
+    # clear decisions and no earlier doubt
+    signs, alternates = rx.track_signs(pilots, 0.0, [])
+    assert all(sign == 1.0 for sign in signs.values())
+    assert alternates == []
+
+    # an earlier symbol that may have ended 0.5 rad further on flips pilot 38
+    signs, alternates = rx.track_signs(pilots, 0.0, [-0.5])
+    assert len(alternates) == 1
+    assert alternates[0] != pytest.approx(rx.common_phase(pilots, signs))
+
+    # an alternative that changes no decision leaves the record defined
+    signs, alternates = rx.track_signs(pilots, 0.0, [0.2])
+    assert alternates == []
+
+
+@pytest.mark.parametrize("e64,e128,expected", [(0.30, 0.26, 0.265), (1.1, -0.88, 1.1175), (-1.5, 0.46, -1.535)])
+def test_cfo_weights_the_lag_64_estimate_by_an_eighth(e64, e128, expected):
+    p64a = np.exp(1j * np.pi / 2 * e64)
+    p128 = np.exp(1j * np.pi * e128)
+    assert rx.cfo_estimate(p64a, p128, p128) == pytest.approx(expected)
+
+
+@pytest.mark.parametrize("cp", [64, 8])
+def test_burst_end_while_tracking_gives_no_frame(table, reference, cp):
+    # twelve windows over a six-symbol burst, so the burst's end passes while the frame tracks
+    config = rx.StreamConfig(cp_sel=rx.CP_BY_SEL.index(cp), symbols=12)
+    for seed in (100, 101, 102):
+        spec = st.StreamSpec(tid=0, cp=cp, frames=1, data_symbols=5, snr_db=30.0, gap=6000, seed=seed)
+        data = st.build_stream(spec, table)
+        result = rx.StreamModel(data.codes, config, reference, RATE_7MHZ).run()
+        assert len(result.frames) == 1
+        assert len(result.frames[0].symbols) == 12
