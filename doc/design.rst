@@ -113,15 +113,19 @@ Channel estimator, equalizer and output
 
 The channel estimator keeps the estimate at 32-bit components with 27
 fraction bits, because deep fades of a weak stream lost up to 300 LSB with
-fewer. Bins arrive in natural order, so H(+1) cannot be formed when bin 1
-passes, because H(-2) is still 252 bins away. The estimator skips bin 1,
-keeps H(+2) and 3 H(+2) in registers, forms H(-1) in the slot of bin 255 and
-writes H(+1) in the next cycle. That cycle is always free, because it holds
-either nothing or bin 0 of the next window, which is never written. It stores for each carrier an 18-bit complex inverse with its own
-5-bit shift and the reliability. Symbols are buffered so that the pilots
-can be read first. The SYMBOL header leaves 106 cycles after the window's
-last bin and the last data beat 305 cycles after it, one data beat every
-other cycle. A slip is posted 79 cycles after the last bin and carries the
+fewer. It stores for each carrier an 18-bit complex inverse with its own
+5-bit shift and the reliability.
+
+Bins arrive in natural order, so H(+1) cannot be formed when bin 1 passes,
+because H(-2) comes 253 bins later. The estimator skips bin 1, keeps
+``H(+2) + 2`` and ``3 H(+2) + 2`` in registers (the 2 rounds the quarter),
+forms H(-1) in the slot of bin 255 and writes H(+1) in the next cycle. That
+cycle is always free, because it holds either nothing or bin 0 of the next
+window, which is never written.
+
+Symbols are buffered so that the pilots can be read first. The SYMBOL
+header leaves 106 cycles after the window's last bin and the last data beat
+305 cycles after it, one data beat every other cycle. A slip is posted 79 cycles after the last bin and carries the
 symbol index of its window. The window reader remembers, per stream, the
 index of the first window it launched after taking a slip, and ignores a
 slip from any earlier window. When the slip reaches only the window after
