@@ -44,7 +44,7 @@ package fmg_tb_pkg;
 
   localparam logic [31:0] CONFIG_RESET = 32'h2020_2114;
   localparam logic [31:0] THRESHOLD_RESET = 32'h4000_6000;
-  localparam logic [31:0] PLACEMENT_RESET = 32'h0004_0402;
+  localparam logic [31:0] PLACEMENT_RESET = 32'hE004_0402;
 
   // Input beats are ignored for this many cycles after rst_n rises
   localparam int unsigned RESET_RELEASE_CYCLES = 2;
