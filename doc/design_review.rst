@@ -4,7 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in
 it. They worked concrete cases through it and reported only faults they
 could show. A second reading of the plan added the cases marked R2, and the
-first target run added R3. Each row gives the failing case, its severity,
+first target run added R3. The far-path scan (R4) and the search while a
+frame is tracked (R5) were reviewed the same way before their RTL was
+written, and R6 lists faults that the designers found while building. Each row gives the failing case, its severity,
 the fix now in the specification, and the test or run that covers it. A row whose cover is not yet in place says
 so, and the README lists it among the known issues.
 
@@ -54,8 +56,10 @@ so, and the README lists it among the known issues.
      - Top-level ``restart`` (one stream restarted while the others run,
        preamble right after it), register unit test (table write refused
        when not idle), and the stale-item cases of the fine-timing, window
-       reader and output buffer unit tests. A restart in every state under
-       traffic is not yet in place (see the coverage shortfalls).
+       reader and output buffer unit tests. The top-level ``restart_states``
+       restarts a stream in every state under traffic, and
+       ``restart_all_in_job``, ``restart_slip``, ``random8`` and
+       ``random32`` restart streams with work in flight.
    * - 5
      - FRAME headers had nowhere to wait when the sink stalls, so one was
        lost or changed under ``tvalid``.
@@ -79,9 +83,9 @@ so, and the README lists it among the known issues.
      - medium
      - Early reach at most 48 lags. Beyond it the placement follows the rule
        inside the window, as the specification states.
-     - Fine-timing unit test (reach limit) and the top-level ``echo``
-       (SUI-6 stronger echo), which fails on a false-detection count and is
-       listed among the known issues.
+     - Fine-timing unit test (reach limit and far paths) and the top-level
+       ``echo`` (SUI-6 echo stronger than the first path), which expects the
+       start on the first path with ``far`` set.
    * - 8
      - The section-A capture was anchored on the noisy lag-64 plateau and
        missed the lag-128 peak.
@@ -138,9 +142,10 @@ so, and the README lists it among the known issues.
      - With the SUI-6 echo stronger than the first path, the window can
        never see the first path, so the quality field cannot flag it.
      - medium
-     - The specification now states the result (the rule inside the window)
-       and reserves ``far`` for a scan of the far lags.
-     - Not yet built. Listed among the known issues.
+     - A far-path scan of up to 224 lags ahead of the metric peak sets
+       ``far`` and places the frame start on the first path (rows R4).
+     - Fine-timing unit test (far paths at both rates) and the top-level
+       ``echo`` and ``sui6``.
    * - R3-1
      - In a faded SUI-3 frame at 10 dB the lag-64 metric crossed THR64 and
        dipped back under it for one sample, 73 to 139 samples before the end
@@ -152,3 +157,123 @@ so, and the README lists it among the known issues.
        analysed on the model before the RTL was changed.
      - Correlator and scheduler unit tests (the hold and the best position
        over held samples) and the SUI-3 target run (``dv/tb/targets.sh``).
+   * - R4-1
+     - The far scan's first rule took the earliest far lag whose 64-tap
+       correlation reached ``C 2^-ARRIVAL_SHIFT``. The strongest path's own
+       64-tap sidelobes reach 0.10 to 0.23 of ``C``, so SUI-3 at 10 dB set
+       ``far`` in 27 to 120 of 200 frames and moved the start 49 to 224
+       samples early.
+     - high
+     - Both 64-tap halves of the reference must reach ``C / 2`` at the same
+       lag, at a fixed level. The replica 128 lags early fails on the first
+       half. The price is that a first path is flagged only down to 3 dB
+       below the strongest near path.
+     - Fine-timing unit test (single strong path with the scan on, first
+       path at 0.6 of the echo), the top-level ``sui6`` (standard tap
+       powers, ``far`` never set) and the SUI-3 target run with the scan
+       on.
+   * - R4-2
+     - The latency table left out the first job's snapshot of 210 cycles,
+       which nothing overlaps. With 32 aligned jobs at 8 Msps, the peak at
+       the early edge and a far arrival at -224 the decision came 72 cycles
+       late.
+     - medium
+     - ``DECISION_LATENCY`` is 26,400 cycles with a row for the first
+       snapshot.
+     - Fine-timing unit test (286 cycles a job at the largest settings) and
+       the top-level ``aligned32_far``. The 8 Msps geometry of the worst
+       case has no test of its own.
+   * - R4-3
+     - With 32 streams aligned at 11 Msps, a 1/4 prefix and a first path 220
+       samples ahead, the far start sample ``F`` has left the history for
+       jobs 10 to 32 (jobs 25 to 32 at 8 Msps with 160 samples).
+     - medium
+     - Not fixed. Such a FRAME sets ``lost`` and keeps the near placement,
+       and the specification states the limit. A time-only ring of the
+       evicted entries would remove it.
+     - Fine-timing unit test (``lost`` on the last queued job). Listed
+       among the known issues.
+   * - R4-4
+     - A first path 113 to 176 samples ahead of a stronger echo leaves its
+       full 128-lag replica inside the near window, so the near arrival sat
+       on no path.
+     - medium
+     - With ``far`` set the windows use the near peak, the lag of ``C``.
+       A first path close to 128 lags ahead still raises ``C`` through its
+       replica, so ``far`` can be missed there, as the specification states.
+     - Fine-timing unit test (first paths 120, 136, 150 and 160 samples
+       ahead).
+   * - R5-1
+     - Searching while a frame is tracked let the end of a burst start a
+       plateau, so with SYMBOLS past the burst end a false FRAME replaced the
+       real one in 11 to 16 of 20 runs.
+     - high
+     - A plateau starts in TRACK only while ``16 R128 >= R128t``, the
+       tracked frame's R128 at its first peak.
+     - Scheduler unit test (restarts inside a burst, then a real frame) and
+       the top-level ``restart_burst``.
+   * - R5-2
+     - Leaving TRACK clears the sums, so a preamble that ends within
+       255 + CP samples after the last window is read is missed.
+     - medium
+     - Not changed, because without the clear the burst-end transient would
+       give false detections whenever SYMBOLS matches the burst. The blind
+       interval is stated in the specification.
+     - Listed among the known issues.
+   * - R5-3
+     - A restart inside a burst followed by a real frame 300 to 700 samples
+       after the burst end missed it, because the sums were cleared again
+       after the false job and no search runs in PLATEAU, WAIT_B or JOB.
+     - medium
+     - The sums run on after a false decision unless the prefix changed,
+       and a false decision returns to TRACK while a tracked frame is open.
+       The interval from a plateau's first sample to its decision stays
+       blind and is stated.
+     - Top-level ``restart_burst`` and ``restart_all_in_job``. Listed among
+       the known issues.
+   * - R5-4
+     - A frame found while an earlier frame's windows were still due ran
+       both frames' windows on one stream.
+     - medium
+     - Every found decision drops the earlier frame's windows that have not
+       started.
+     - Window reader unit test and the top-level ``restart_burst``.
+   * - R5-5
+     - The replaced frame keeps its epoch, so its late slip can move the new
+       frame's windows by one sample.
+     - medium
+     - Not fixed. Stepping the epoch would make the replacing decision
+       stale. The specification states the effect and that the replaced
+       frame's record count is free.
+     - Listed among the known issues.
+   * - R5-6
+     - Sixteen restarts while a job waits wrap the 4-bit epoch, so the old
+       job comes back as current.
+     - low
+     - Not fixed. Listed among the known issues.
+     - None.
+   * - R6-1
+     - With a slip that reaches only the window after the next (11 Msps),
+       the window in between called the same slip again, so the stream
+       moved two samples for one and ``delta`` swung by about 1.1 samples.
+     - high
+     - A window read before the stream's previous slip took effect calls no
+       slip.
+     - Window reader unit test (an ignored slip) and the top-level
+       ``sfo100`` (100 ppm). A slip at 11 Msps has no top-level test.
+   * - R6-2
+     - A weak stream kept few bits through the fixed 1/16 FFT scaling, so
+       a stream 24 dB down missed the carrier bound by a factor of 7.
+     - high
+     - Each frame's windows are shifted left by ``g`` from the stream's
+       level exponent before the FFT. The records do not show it.
+     - Window reader unit test and the top-level ``levels``,
+       ``level_sweep``, ``random8`` and ``random32``.
+   * - R6-3
+     - The decided last section-B sample could lie three positions past the
+       768 the job buffer holds when the metric peak and the first arrival
+       are both at the late edge.
+     - medium
+     - The snapshot keeps the time and arrival bits of positions 768 to 771
+       beside the buffer.
+     - Fine-timing unit test (the late edge at both rates).
