@@ -56,3 +56,74 @@ PNR_LOGS = $(SYN_PNR)/logs/asap7/fmg_ofdmrx/$(PNR_VARIANT)
 .PHONY: pnr-check
 pnr-check:
 	@syn/check_layout.py $(PNR_REPORTS) $(PNR_LOGS)
+
+# Gate-level checks of one small build, outside CI: the netlist from X
+# through reset in Icarus, then one top-level test in Verilator
+GATES_STREAMS ?= 1
+GATES_WIDTH ?= 16
+GATES_TEST ?= single_smoke
+GATES_TIMEOUT ?= 3600
+GATES_VARIANT ?= gates_s$(GATES_STREAMS)$(if $(filter-out 16,$(GATES_WIDTH)),w$(GATES_WIDTH))
+SYN_GATES := $(SYN_BUILD)/$(GATES_VARIANT)
+GATES_NETLIST := $(SYN_GATES)/results/asap7/fmg_ofdmrx/$(GATES_VARIANT)/1_2_yosys.v
+GATES_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATES_MACROS := $(addprefix rtl/,$(shell sed 's|^rtl/||' rtl/macros/fmg_asap7_macros.f))
+GATES_TB := $(addprefix dv/tb/,fmg_tb_pkg.sv fmg_tb_channelizer.sv fmg_tb_apb_master.sv \
+  fmg_tb_demapper.sv fmg_tb_scoreboard.sv fmg_tb_top.sv)
+
+.PHONY: gates gates-netlist gates-reset gates-test
+
+gates: gates-reset gates-test
+
+# The netlist is mapped with the flow's area script. The speed script runs
+# five mapping rounds over the 900,000 gates of even one stream, which is far
+# too slow for a netlist whose timing we do not check.
+gates-netlist: syn-tree
+	@mkdir -p $(SYN_GATES)
+	@echo "gates: synthesis of NUM_STREAMS=$(GATES_STREAMS) SAMPLE_W=$(GATES_WIDTH), log in $(SYN_GATES)/flow.log"
+	@cd $(SYN_GATES) && TMPDIR=/tmp $(SYN_FLOW) WORK_HOME=$(SYN_GATES) FLOW_VARIANT=$(GATES_VARIANT) \
+	  ABC_AREA=1 VERILOG_TOP_PARAMS="NUM_STREAMS $(GATES_STREAMS) SAMPLE_W $(GATES_WIDTH)" $(GATES_NETLIST) \
+	  > $(SYN_GATES)/flow.log 2>&1 || { tail -n 30 $(SYN_GATES)/flow.log; exit 1; }
+	@grep -E 'cells$$|Chip area' $(SYN_GATES)/reports/asap7/fmg_ofdmrx/$(GATES_VARIANT)/synth_stat.txt | tail -n 2
+
+gates-reset: gates-netlist
+	@iverilog -g2012 -o $(SYN_GATES)/reset.vvp -s fmg_gates_reset_tb $(GATES_CELLS) \
+	  $(GATES_MACROS) $(GATES_NETLIST) syn/fmg_gates_reset_tb.sv > $(SYN_GATES)/reset.build.log 2>&1 || \
+	  { tail -n 20 $(SYN_GATES)/reset.build.log; echo "FAIL: gates_reset build"; exit 1; }
+	@timeout $(GATES_TIMEOUT) vvp -n $(SYN_GATES)/reset.vvp > $(SYN_GATES)/reset.log 2>&1; \
+	status=$$?; \
+	grep -E '^(INFO|ERROR|PASS|FAIL)' $(SYN_GATES)/reset.log | head -n 20; \
+	if [ $$status -ne 0 ] || ! grep -q '^PASS: gates_reset$$' $(SYN_GATES)/reset.log; then \
+	  echo "FAIL: gates_reset exit status $$status (log in $(SYN_GATES)/reset.log)"; exit 1; \
+	fi
+
+# The netlist goes behind a wrapper with the RTL's name and parameters, and
+# the test runs with the case, plusargs and seed of its line in tests.txt
+gates-test: gates-netlist
+	@sed 's/^module fmg_ofdmrx(/module fmg_ofdmrx_netlist(/' $(GATES_NETLIST) > $(SYN_GATES)/netlist.v
+	@$(VERILATOR) --binary --timing --assert -j 2 --top-module fmg_tb_top \
+	  -Wno-fatal -Wno-lint -Wno-style --timescale 1ps/1ps --x-assign unique --x-initial unique \
+	  -GNUM_STREAMS=$(GATES_STREAMS) -GSAMPLE_W=$(GATES_WIDTH) \
+	  +define+FMG_GATES_NUM_STREAMS=$(GATES_STREAMS) +define+FMG_GATES_SAMPLE_W=$(GATES_WIDTH) \
+	  --Mdir $(SYN_GATES)/tb -o Vfmg_tb_top rtl/fmg_pkg.sv $(GATES_CELLS) $(GATES_MACROS) \
+	  $(SYN_GATES)/netlist.v syn/fmg_ofdmrx_gates.sv $(GATES_TB) \
+	  > $(SYN_GATES)/tb.build.log 2>&1 || \
+	  { tail -n 20 $(SYN_GATES)/tb.build.log; echo "FAIL: gates_$(GATES_TEST) build"; exit 1; }
+	@set -- $$(awk -v test=$(GATES_TEST) '$$1 == test { print NR, $$0; exit }' dv/tb/tests.txt); \
+	[ $$# -ge 4 ] || { echo "FAIL: gates_$(GATES_TEST) not in dv/tb/tests.txt"; exit 1; }; \
+	seed=$$1; case_name=$$4; shift 4; \
+	path=$(CURDIR)/dv/tests/cases/$$case_name; \
+	if [ ! -f $$path.beats ]; then \
+	  path=$(SYN_GATES)/cases/$$case_name; \
+	  python3 dv/model/gen_cases.py --case $$case_name --out $(SYN_GATES)/cases > /dev/null || exit 1; \
+	fi; \
+	log=$(SYN_GATES)/$(GATES_TEST).log; \
+	timeout $(GATES_TIMEOUT) $(SYN_GATES)/tb/Vfmg_tb_top +test=$(GATES_TEST) +case=$$path "$$@" \
+	  +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed +verilator+quiet > $$log 2>&1; \
+	status=$$?; \
+	grep -E '^INFO: [0-9]+ cycles|^(PASS|FAIL): ' $$log | tail -n 3; \
+	if [ $$status -ne 0 ] || ! tail -n 1 $$log | grep -q '^PASS: $(GATES_TEST)$$'; then \
+	  echo "FAIL: gates_$(GATES_TEST) exit status $$status (log in $$log)"; exit 1; \
+	fi; \
+	echo "PASS: gates_$(GATES_TEST)"
