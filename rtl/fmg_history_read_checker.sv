@@ -22,6 +22,7 @@ module fmg_history_read_checker
 
     input logic         [ STREAM_W-1:0]              snapshot_stream,
     input logic         [  INDEX_W-1:0]              snapshot_base,
+    input logic         [  INDEX_W-1:0]              snapshot_valid_from,
     input logic         [BUF_LANES-1:0][COUNT_W-1:0] lane_count,
     input logic signed  [          7:0]              lane_entry     [BUF_LANES],
     input logic         [BUF_LANES-1:0][  POS_W-1:0] lane_pos,
@@ -76,9 +77,14 @@ module fmg_history_read_checker
     hist_entry_t               entry;
     shadow_t                   expected;
 
-    assign kept = lane_count[lane] != '0 && lane_entry[lane] >= 0 &&
-        lane_entry[lane] < 8'(HIST_DEPTH);
+    logic        [INDEX_W-1:0] age;
+
+    // Entries older than the job's correlator start read as zero, so they
+    // may be stale or never written
     assign index = snapshot_base + INDEX_W'(lane_pos[lane]);
+    assign age = index - snapshot_valid_from;
+    assign kept = lane_count[lane] != '0 && lane_entry[lane] >= 0 &&
+        lane_entry[lane] < 8'(HIST_DEPTH) && !age[INDEX_W-1];
     assign entry = lane_column[lane][lane_entry[lane][HIST_DEPTH_W-1:0]];
     assign expected = shadow[snapshot_stream][index[SHADOW_W-1:0]];
 
@@ -122,6 +128,7 @@ bind fmg_ofdmrx fmg_history_read_checker #(
     .sched_hist_write_column(sched_hist_write_column),
     .snapshot_stream        (u_fine_timing.u_snapshot.ctx_q.job.stream),
     .snapshot_base          (u_fine_timing.u_snapshot.ctx_q.base),
+    .snapshot_valid_from    (u_fine_timing.u_snapshot.ctx_q.job.valid_from),
     .lane_count             (u_fine_timing.u_snapshot.lane_count_q),
     .lane_entry             (u_fine_timing.u_snapshot.entry_q),
     .lane_pos               (u_fine_timing.u_snapshot.lane_pos_q),
