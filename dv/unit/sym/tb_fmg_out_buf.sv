@@ -162,6 +162,7 @@ module tb_fmg_out_buf;
         quality: quality_t'($urandom),
         frame_count: FRAME_COUNT_W'($urandom),
         epoch: EPOCH_W'(frame.epoch),
+        far_lost: 1'b0,
         reserved: '0
     };
     if (release_reset) rst_n = 1'b1;
