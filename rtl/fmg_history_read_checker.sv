@@ -43,10 +43,11 @@ module fmg_history_read_checker
   // Generation 0 marks a slot not written since simulation start, and the
   // generation steps at every reset
   /* verilator lint_off PROCASSINIT */
-  int unsigned               generation = 1;
+  int unsigned                   generation = 1;
   /* verilator lint_on PROCASSINIT */
-  logic        [INDEX_W-1:0] written        [NUM_SLOTS];
-  shadow_t                   shadow         [NUM_SLOTS] [SHADOW_DEPTH];
+  logic            [INDEX_W-1:0] written        [NUM_SLOTS];
+  longint unsigned               total          [NUM_SLOTS];
+  shadow_t                       shadow         [NUM_SLOTS] [SHADOW_DEPTH];
 
   always @(negedge rst_n) begin
     generation <= generation + 1;
@@ -56,6 +57,7 @@ module fmg_history_read_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       written <= '{default: '0};
+      total   <= '{default: 0};
     end else if (sched_hist_write.valid) begin
       automatic logic [STREAM_W-1:0] stream = sched_hist_write.stream;
       automatic logic [SHADOW_W-1:0] slot = written[stream][SHADOW_W-1:0];
@@ -66,6 +68,7 @@ module fmg_history_read_checker
       shadow[stream][slot].time_lo    <= sched_hist_write_column[0].time_lo;
       shadow[stream][slot].arrival    <= sched_hist_write_column[0].arrival;
       written[stream]                 <= written[stream] + 1'b1;
+      total[stream]                   <= total[stream] + 1;
     end
   end
 
@@ -73,12 +76,18 @@ module fmg_history_read_checker
   for (genvar lane = 0; lane < BUF_LANES; lane++) begin : g_lane
     logic                      kept;
     logic        [INDEX_W-1:0] index;
+    logic        [INDEX_W-1:0] age;
     hist_entry_t               entry;
     shadow_t                   expected;
 
+    // A span that starts before the stream's first sample since reset has no
+    // sample to compare there, and the snapshot keeps whatever the column
+    // held, so those positions are left out
     assign kept = lane_count[lane] != '0 && lane_entry[lane] >= 0 &&
-        lane_entry[lane] < 8'(HIST_DEPTH);
+        lane_entry[lane] < 8'(HIST_DEPTH) &&
+        64'(age) < total[snapshot_stream];
     assign index = snapshot_base + INDEX_W'(lane_pos[lane]);
+    assign age = written[snapshot_stream] - 1'b1 - index;
     assign entry = lane_column[lane][lane_entry[lane][HIST_DEPTH_W-1:0]];
     assign expected = shadow[snapshot_stream][index[SHADOW_W-1:0]];
 
