@@ -22,7 +22,6 @@ module fmg_history_read_checker
 
     input logic         [ STREAM_W-1:0]              snapshot_stream,
     input logic         [  INDEX_W-1:0]              snapshot_base,
-    input logic         [  INDEX_W-1:0]              snapshot_valid_from,
     input logic         [BUF_LANES-1:0][COUNT_W-1:0] lane_count,
     input logic signed  [          7:0]              lane_entry     [BUF_LANES],
     input logic         [BUF_LANES-1:0][  POS_W-1:0] lane_pos,
@@ -44,10 +43,11 @@ module fmg_history_read_checker
   // Generation 0 marks a slot not written since simulation start, and the
   // generation steps at every reset
   /* verilator lint_off PROCASSINIT */
-  int unsigned               generation = 1;
+  int unsigned                   generation = 1;
   /* verilator lint_on PROCASSINIT */
-  logic        [INDEX_W-1:0] written        [NUM_SLOTS];
-  shadow_t                   shadow         [NUM_SLOTS] [SHADOW_DEPTH];
+  logic            [INDEX_W-1:0] written        [NUM_SLOTS];
+  longint unsigned               total          [NUM_SLOTS];
+  shadow_t                       shadow         [NUM_SLOTS] [SHADOW_DEPTH];
 
   always @(negedge rst_n) begin
     generation <= generation + 1;
@@ -57,6 +57,7 @@ module fmg_history_read_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       written <= '{default: '0};
+      total   <= '{default: 0};
     end else if (sched_hist_write.valid) begin
       automatic logic [STREAM_W-1:0] stream = sched_hist_write.stream;
       automatic logic [SHADOW_W-1:0] slot = written[stream][SHADOW_W-1:0];
@@ -67,6 +68,7 @@ module fmg_history_read_checker
       shadow[stream][slot].time_lo    <= sched_hist_write_column[0].time_lo;
       shadow[stream][slot].arrival    <= sched_hist_write_column[0].arrival;
       written[stream]                 <= written[stream] + 1'b1;
+      total[stream]                   <= total[stream] + 1;
     end
   end
 
@@ -74,17 +76,18 @@ module fmg_history_read_checker
   for (genvar lane = 0; lane < BUF_LANES; lane++) begin : g_lane
     logic                      kept;
     logic        [INDEX_W-1:0] index;
+    logic        [INDEX_W-1:0] age;
     hist_entry_t               entry;
     shadow_t                   expected;
 
-    logic        [INDEX_W-1:0] age;
-
-    // Entries older than the job's correlator start read as zero, so they
-    // may be stale or never written
-    assign index = snapshot_base + INDEX_W'(lane_pos[lane]);
-    assign age = index - snapshot_valid_from;
+    // A span that starts before the stream's first sample since reset has no
+    // sample to compare there, and the snapshot keeps whatever the column
+    // held, so those positions are left out
     assign kept = lane_count[lane] != '0 && lane_entry[lane] >= 0 &&
-        lane_entry[lane] < 8'(HIST_DEPTH) && !age[INDEX_W-1];
+        lane_entry[lane] < 8'(HIST_DEPTH) &&
+        64'(age) < total[snapshot_stream];
+    assign index = snapshot_base + INDEX_W'(lane_pos[lane]);
+    assign age = written[snapshot_stream] - 1'b1 - index;
     assign entry = lane_column[lane][lane_entry[lane][HIST_DEPTH_W-1:0]];
     assign expected = shadow[snapshot_stream][index[SHADOW_W-1:0]];
 
@@ -128,7 +131,6 @@ bind fmg_ofdmrx fmg_history_read_checker #(
     .sched_hist_write_column(sched_hist_write_column),
     .snapshot_stream        (u_fine_timing.u_snapshot.ctx_q.job.stream),
     .snapshot_base          (u_fine_timing.u_snapshot.ctx_q.base),
-    .snapshot_valid_from    (u_fine_timing.u_snapshot.ctx_q.job.valid_from),
     .lane_count             (u_fine_timing.u_snapshot.lane_count_q),
     .lane_entry             (u_fine_timing.u_snapshot.entry_q),
     .lane_pos               (u_fine_timing.u_snapshot.lane_pos_q),
