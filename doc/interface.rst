@@ -643,6 +643,12 @@ A SYMBOL record is ambiguous in three cases.
   which a pilot of this symbol is decided differently or within the same
   margin.
 
+A SYMBOL record of a frame that a later decision replaced is optional when
+the model finds its window not started by that decision (the FRAME has not
+left or the window's last sample has not arrived). The block may send it or
+not, and when it does, only its window time and order are checked, because
+the window can be equalized with the new frame's estimate.
+
 The ``low`` bit is ambiguous when ``|M(d_pk) - 2 THR128|`` is at most
 2^-10 of ``2 THR128`` (``M`` and ``THR128`` on the same scale). The metric
 level needs no such rule, because the bound of one level already covers

@@ -33,7 +33,7 @@ module fmg_tb_scoreboard
     int          frac;
     int          cfo;
     int          phase;
-    bit          ambiguous;
+    bit [1:0]    ambiguous;
     int unsigned first_carrier;
     int unsigned num_carriers;
   } exp_symbol_t;
@@ -209,7 +209,7 @@ module fmg_tb_scoreboard
         y.frac = real_to_lsb(frac, 128.0);
         y.cfo = real_to_lsb(cfo, 8192.0);
         y.phase = real_to_lsb(phase, 32768.0 / PI);
-        y.ambiguous = ambiguous != 0;
+        y.ambiguous = 2'(ambiguous);
         y.first_carrier = exp_carriers[tid].size();
         y.num_carriers = 0;
         exp_symbols[tid].push_back(y);
@@ -566,8 +566,9 @@ module fmg_tb_scoreboard
       model_window = position_of_time(stream, y.start_time);
       if (window < 0) begin
         error($sformatf("%s: window time %h was never sent", symbol_tag, symbol.start_time));
-      end else if (window == model_window && y.ambiguous) begin
-        // The model's pilot signs or common phase are not defined closely enough to compare
+      end else if (window == model_window && y.ambiguous != 0) begin
+        // The model's pilot signs or common phase are not defined closely enough to
+        // compare, or the window belongs to a replaced frame and may use the new estimate
         symbols_ambiguous++;
       end else if (window == model_window) begin
         symbols_compared++;
@@ -636,7 +637,9 @@ module fmg_tb_scoreboard
                 out_records[stream][i]
             ).symbol == exp_symbols[stream][f.first_symbol+j].symbol;
           end
-          if (!seen && !optional) symbols_missing[stream]++;
+          // A replaced frame may send any number of its windows that had not started
+          if (!seen && !optional && exp_symbols[stream][f.first_symbol+j].ambiguous != 2)
+            symbols_missing[stream]++;
         end
         got++;
         while (got < out_records[stream].size() && out_records[stream][got].kind != REC_FRAME) begin

@@ -75,7 +75,7 @@ def main(argv=None):
         records = [r for r in casefile.read_records(paths["exp"]) if r["kind"] != "SC"]
         model = [r for r in records if r["kind"] == "FRAME"]
         symbols += sum(r["kind"] == "SYMBOL" for r in records)
-        ambiguous_symbols += sum(r["ambiguous"] for r in records if r["kind"] == "SYMBOL")
+        ambiguous_symbols += sum(r["ambiguous"] != 0 for r in records if r["kind"] == "SYMBOL")
         ambiguous_lows += sum(r["ambiguous"] for r in model)
         model_pairs += pair(model, truth, settings)
         design_pairs += pair(design_records(os.path.join(args.logs, name + ".frames")), truth, settings)

@@ -71,7 +71,7 @@ def stream_records(tid, result, times, arrival_cycles):
                     "cfo": cfo,
                     "phase": phase_field(symbol.phase) * np.pi / 32768,
                     "frame": frame.frame_count,
-                    "ambiguous": int(symbol.ambiguous),
+                    "ambiguous": 2 if symbol.optional else int(symbol.ambiguous),
                 }
             )
             re, im = carrier_field(symbol.values)

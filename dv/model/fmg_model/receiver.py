@@ -267,6 +267,7 @@ class SymbolResult:
     values: np.ndarray
     rel: np.ndarray
     ambiguous: bool = False
+    optional: bool = False
 
 
 @dataclass
@@ -435,22 +436,22 @@ class StreamModel:
         return changed
 
     def cut_short(self, tracked, frame, arrival, plateau_start, tracking):
-        """Drop the tracked frame's windows not started when the new decision arrives.
+        """Mark the earlier frame's windows not started when the new decision arrives.
 
-        A window starts once the FRAME has left and its last sample is in, which
-        the model knows only to within a few dozen samples, so both frames are
-        unsettled when a window or the plateau lies that close to the edge.
+        The block drops them, but how many it still sends is free, so they stay
+        in the records as optional. A window starts once the FRAME has left and
+        its last sample is in, which the model knows only to within a few dozen
+        samples, so both frames are unsettled when a window or the plateau lies
+        that close to the edge.
         """
-        kept = []
+        dropped = 0
         for symbol in tracked.symbols:
             started = max(symbol.window + FFT_SIZE, tracked.release)
             if abs(started - arrival) < SETTLE_MARGIN:
                 tracked.settled = frame.settled = False
-            if started <= arrival:
-                kept.append(symbol)
-        dropped = len(tracked.symbols) - len(kept)
-        tracked.symbols = kept
-        tracked.windows = [symbol.window for symbol in kept]
+            if started > arrival and not symbol.optional:
+                symbol.optional = True
+                dropped += 1
         frame.tracked_start = tracking
         if tracking and plateau_start - tracked.resume < SETTLE_MARGIN:
             frame.settled = False

@@ -1,7 +1,7 @@
 import numpy as np
 import pytest
 
-from fmg_model import frames, receiver as rx, stream as st
+from fmg_model import expected, frames, receiver as rx, stream as st
 from fmg_model.params import FFT_SIZE, RATE_7MHZ, RATE_10MHZ, USED, bin_of
 
 
@@ -246,9 +246,18 @@ def test_preamble_while_tracking_replaces_the_tracked_frame(table, reference):
     first, second = result.frames[:2]
     assert second.tracked_start
     arrival = second.decision.post_index + 8
-    assert 0 < len(first.symbols) < 8
-    assert all(max(window + FFT_SIZE, first.release) <= arrival for window in first.windows)
-    assert len(second.symbols) == 8
+    kept = [symbol for symbol in first.symbols if not symbol.optional]
+    assert 0 < len(kept) < 8
+    for symbol in first.symbols:
+        assert symbol.optional == (max(symbol.window + FFT_SIZE, first.release) > arrival)
+    assert not any(symbol.optional for symbol in second.symbols)
+
+    # the dropped windows stay in the expected records, marked optional
+    times = list(range(len(data.codes)))
+    records = expected.stream_records(0, result, times, np.arange(len(data.codes)))
+    first_symbols = [record for record in records if record["kind"] == "SYMBOL" and record["frame"] == 0]
+    assert len(first_symbols) == 8
+    assert sum(record["ambiguous"] == 2 for record in first_symbols) == 8 - len(kept)
 
 
 def test_search_resumes_on_cleared_sums_after_the_last_window(table, reference):
