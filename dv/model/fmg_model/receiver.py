@@ -649,6 +649,7 @@ class StreamModel:
         period = FFT_SIZE + cp
         shift = 0
         pending = []
+        settled = 0
         previous_phase = 0.0
         alternates = []
         weak_pilot = bool(np.any(rel[bin_of(np.array(PILOTS))] < PILOT_REL_MIN))
@@ -687,10 +688,10 @@ class StreamModel:
             frame.windows.append(start)
             last_end = start + FFT_SIZE - 1
             previous_phase = phase
-            if delta > 0.5:
-                pending.append((symbol + self.slip_lag, -1))
-            elif delta < -0.5:
-                pending.append((symbol + self.slip_lag, 1))
+            # A window read before the previous slip took effect calls none
+            if symbol >= settled and abs(delta) > 0.5:
+                pending.append((symbol + self.slip_lag, -1 if delta > 0 else 1))
+                settled = symbol + self.slip_lag
 
         # search resumes once the last window is read and the FRAME has left
         release = decision.section_b_body + 255 + int(np.ceil(DECISION_LATENCY * self.rate / CLOCK_HZ))
