@@ -676,17 +676,17 @@ Per-stream registers
 
 Stream ``s`` has its block at 0x1000 + 0x80 s.
 
-====== ========== ====== ===================================================================
-Offset Name       Access Fields (reset value)
-====== ========== ====== ===================================================================
-0x00   CONFIG     RW     [1:0] CP_SEL (0), [2] PSEUDO_ENABLE (1), [5:4] ALPHA_SHIFT (1),
+======= ========= ====== ===================================================================
+Offset  Name      Access Fields (reset value)
+======= ========= ====== ===================================================================
+0x00    CONFIG    RW     [1:0] CP_SEL (0), [2] PSEUDO_ENABLE (1), [5:4] ALPHA_SHIFT (1),
                          [14:8] LAMBDA (33), [21:16] SEARCH_HALF S (32), [30:24] XCORR_EARLY E (32)
-0x04   THRESHOLD  RW     [15:0] THR64 (0x6000), [31:16] THR128 (0x4000), both Q0.16
-0x08   PLACEMENT  RW     [2:0] ARRIVAL_SHIFT (2), [13:8] BACKOFF (4), [23:16] SYMBOLS (4),
+0x04    THRESHOLD RW     [15:0] THR64 (0x6000), [31:16] THR128 (0x4000), both Q0.16
+0x08    PLACEMENT RW     [2:0] ARRIVAL_SHIFT (2), [13:8] BACKOFF (4), [23:16] SYMBOLS (4),
                          [31:24] FAR_REACH (224)
-0x0C   STATE      RO     [2:0] state, [11:8] epoch
+0x0C    STATE     RO     [2:0] state, [11:8] epoch
 0x40+4c COUNTER c RC     32-bit wrapping counters, below; any write clears
-====== ========== ====== ===================================================================
+======= ========= ====== ===================================================================
 
 CP_SEL 0 to 3 is a prefix of 1/4, 1/8, 1/16, 1/32. SEARCH_HALF above 32
 acts as 32, XCORR_EARLY above 48 acts as 48 and SYMBOLS above 200 acts
