@@ -508,13 +508,15 @@ class StreamModel:
             first_peak_power=first_peak_power,
         )
 
-        # derotated job buffer, zero before the correlator start
+        # Derotated job buffer, zero before the correlator start. The phase
+        # starts at the span's first sample, unlike a window's, because the
+        # pseudo-path is added to these samples and sees their absolute phase.
         low = predicted_end - half - early - 511 - 2 * cp
         high = predicted_end + half + POST_MARGIN
         raw = np.zeros(high - low + 1, dtype=complex)
         first = max(low, start)
         raw[first - low :] = self.samples[first : high + 1]
-        clean = derotate(raw, low, field_value)
+        clean = derotate(raw, 0, field_value)
 
         # combined metric with the pseudo-path in the section-B sums only
         exponent = pseudo_exponent(long_sums.r_int[first_peak - start])

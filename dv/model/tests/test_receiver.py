@@ -120,6 +120,19 @@ def test_derotation_phase_wraps_with_the_index():
     assert np.allclose(near_wrap, exact)
 
 
+def test_job_derotation_starts_at_the_span(table, reference):
+    # The pseudo-path meets the clean samples with the phase they have from
+    # the span's first sample, so moving the stream leaves the metric alone.
+    _, data = clean_stream(table, 64, cfo=0.1, frames_count=1, snr_db=10.0)
+    lead = 1280
+    moved = np.concatenate([np.zeros((lead, 2), dtype=data.codes.dtype), data.codes])
+    first = rx.StreamModel(data.codes, rx.StreamConfig(), reference, RATE_7MHZ).run().frames[0].decision
+    later = rx.StreamModel(moved, rx.StreamConfig(), reference, RATE_7MHZ).run().frames[0].decision
+    assert later.cfo_field == first.cfo_field != 0
+    assert later.peak == first.peak + lead
+    assert later.peak_metric == pytest.approx(first.peak_metric, rel=1e-9)
+
+
 def test_slips_follow_a_clock_error(table, reference):
     spec = st.StreamSpec(tid=0, frames=1, data_symbols=19, snr_db=35.0, sfo_ppm=250.0, gap=900, seed=3)
     data = st.build_stream(spec, table)
