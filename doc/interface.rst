@@ -257,7 +257,8 @@ variances alone would give.
 The CFO field is ``round(e * 2^13)`` as a signed 16-bit number. The
 derotator applies ``exp(-j 2 pi e i / 256)`` to sample ``i``, with the
 phase computed from the sample's index, so windows read in any order need
-no running state.
+no running state. A fine-timing job counts its phase from the first sample
+of its span instead, as given under fine timing.
 
 Fine timing
 ~~~~~~~~~~~
