@@ -277,3 +277,31 @@ so, and the README lists it among the known issues.
      - The snapshot keeps the time and arrival bits of positions 768 to 771
        beside the buffer.
      - Fine-timing unit test (the late edge at both rates).
+   * - R6-4
+     - A far placement's frame start ``F`` lies up to ``R - E`` samples
+       before the job's span, so its input time was not in the job buffer.
+     - high
+     - The engine reads the history column that holds ``F`` when the job is
+       decided, and sets ``lost`` when the sample has been overwritten.
+     - Fine-timing unit test (far paths, and a last queued job whose start
+       has been overwritten).
+   * - R6-5
+     - Nothing checked that a snapshot keeps the history entry its job asked
+       for, so an entry of another lap or stream would pass unnoticed.
+     - high
+     - A bound checker keeps a shadow of every history write and compares
+       every entry a snapshot keeps. It showed that positions before a
+       stream's first sample since reset keep stale time and arrival bits,
+       which the check leaves out and the known issues list.
+     - Every top-level test. Two planted faults on copies fire it.
+   * - R6-6
+     - The reference model derotated a fine-timing job from the absolute
+       sample index instead of the span's first sample, so its pseudo-path
+       met the samples at another phase and seven FRAME metric fields of
+       the SUI-3 target parts differed from the design.
+     - medium
+     - The model counts the job's phase from the span, and the frequency
+       offset section says that only windows use the absolute index.
+     - Model self-test (a stream moved by 1,280 samples keeps its metric)
+       and ``dv/tb/targets.sh target_sui3 0 1 2``.
+
