@@ -237,7 +237,7 @@ so, and the README lists it among the known issues.
      - medium
      - Every found decision drops the earlier frame's windows that have not
        started.
-     - Window reader unit test and the top-level ``restart_burst``.
+     - The top-level ``restart_burst`` and ``restart_all_in_job``.
    * - R5-5
      - The replaced frame keeps its epoch, so its late slip can move the new
        frame's windows by one sample.
