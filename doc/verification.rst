@@ -17,15 +17,16 @@ Testbench                  Builds                  Covers
 ========================== ======================= ==================================================================================
 ``tb_fmg_ingress``         8/12, 32/16, 1/14       rounding, input FIFOs, overflow, disabled streams, bad TIDs, reset in traffic
 ``tb_fmg_history``         8/12, 32/16, 1/16       slot reads and writes, the two readers held until granted, reset in traffic
-``tb_fmg_stream_sched``    8, 32, 1 streams        slot round, taps, the stream state machine, restarts, stale decisions
+``tb_fmg_stream_sched``    8, 32, 1 streams        slot round, taps, the stream state machine, restarts, stale decisions, search in TRACK
 ``tb_fmg_correlator``      32 streams              running sums and plateau search against ``corr_reference.py``
 ``tb_fmg_cfo``             fixed                   CFO angle against a floating-point estimate, request queue
 ``tb_fmg_nco_lane``        fixed                   derotation against an exact rotation
-``tb_fmg_fine_timing``     32 streams              decisions against ``ft_model.py``, stale jobs, reset in traffic, no reference
+``tb_fmg_fine_timing``     32 streams              decisions against ``ft_model.py``, far paths and replicas, lost far starts, stale jobs
 ``tb_fmg_ft_decide``       fixed                   fraction, metric level, times and the late flag
 ``tb_fmg_fft``             fixed                   forward and inverse windows against NumPy, gaps between windows, reset at a window
-``tb_fmg_win_reader``      4 streams               window launch, eviction, slips, stale windows
+``tb_fmg_win_reader``      4 streams               window launch, eviction, window gain, slips and ignored slips, stale windows
 ``tb_fmg_chan_est``        16 streams              estimate, equalizer and reliability against ``chan_vectors.py``, slips
+``tb_fmg_chan_rotate``     fixed                   the rotation CORDIC bit-exact against ``rotate_vectors.py``
 ``tb_fmg_out_buf``         32 streams              record FIFO, drops, FRAME release order, backpressure
 ``tb_fmg_regs``            1, 8, 32 streams        register map, access errors, counters, interrupts, preamble table
 ========================== ======================= ==================================================================================
