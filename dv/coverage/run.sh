@@ -79,7 +79,7 @@ for variant in "n8_w12 8 12" "n32_w16 32 16" "n1_w16 1 16"; do
     $history_files $exit_hook
   add_run "history_$1" "history_$1" +verilator+seed+1
 done
-for variant in "n8 8 400000" "n32 32 150000" "n1 1 1000000"; do
+for variant in "n8 8 400000" "n32 32 250000" "n1 1 1000000"; do
   set -- $variant
   add_build "stream_sched_$1" tb_fmg_stream_sched "$unit_flags -GNUM_STREAMS=$2 -GRUN_CYCLES=$3" \
     $sched_files $exit_hook
