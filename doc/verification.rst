@@ -146,39 +146,33 @@ Results
 -------
 
 The last ``make coverage`` on this tree gave these figures. From an empty
-``build/cov`` it took 10.6 minutes on a shared eight-core machine, and 5.3
-minutes when the builds were up to date.
+``build/cov`` it took about 8 minutes inside a CI run on an eight-core
+machine.
 
 =================== ==================== =============================================
 Measure             Result               Target
 =================== ==================== =============================================
-line coverage       99.3% (568 of 572)   90%
-branch coverage     98.9% (1058 of 1070) 90%
-cover points        47 of 53 hit         all
-runs                53 passed, 2 failed  all pass
+line coverage       98.8% (643 of 651)   90%
+branch coverage     98.7% (1232 of 1248) 90%
+cover points        51 of 53 hit         all
+runs                72 passed, 0 failed  all pass
 =================== ==================== =============================================
 
-The two failing runs (``echo`` and ``levels``) are known failures of
-``make test`` too, so their coverage is missing from the figures. The cover
-points that were missed, and why:
+The coverage runs use the 1- and 8-stream builds, so the 32-stream tests
+(``load32``, ``aligned32``, ``aligned32_far`` and ``random32``) add nothing
+to these figures. The cover points that were missed, and why:
 
 ============================ ===================================================================
 Cover point                  Reason
 ============================ ===================================================================
-``count_stale``              the top-level testbench restarts a stream only ahead of a frame,
-                             when nothing of it is in flight
-``count_flushed``            the top-level testbench never disables a stream with samples
-                             queued (the scheduler unit test does, see ``sample_flushed``)
-``count_late``               no top-level run releases a decision late, as intended at the
-                             specified load (the fine-timing unit test covers it, see
-                             ``late_decision``)
 ``stale_both_in_one_cycle``  no test meets a stale job and a stale decision in one cycle
-``stale_slip``               no test restarts a stream while its slip is posted
-``stale_window_discarded``   no test restarts a stream while its window sits in the buffer
+                             (``restart_all_in_job`` gives seven stale jobs and one stale
+                             decision, never in the same cycle)
+``stale_slip``               a slip shows at the ports only with its SYMBOL header, after the
+                             window reader has taken it, so a top-level restart cannot be
+                             placed between its posting and its take
 ============================ ===================================================================
 
 The remaining holes are mostly saturation and clamp arms in the fine-timing
-engine (``fmg_ft_snapshot``, ``fmg_ft_metric``, ``fmg_ft_xcorr``,
-``fmg_ft_decide``), the NCO coefficient clamp, and the stale-slip and
-stale-window paths of the window reader. ``build/cov/report.txt.holes``
+engine and the NCO coefficient clamp. ``build/cov/report.txt.holes``
 lists every one by file and line.
