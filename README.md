@@ -27,12 +27,18 @@ per-subcarrier reliability. It runs on one 425 MHz clock and targets ASAP7.
   backpressure; every beat is accepted or counted.
 - Dual-lag (64 and 128) delayed-autocorrelation detection with windows of
   192 + CP and 128 + CP, compared by cross-multiplication without a divider.
+  Detection keeps running while a frame is tracked, so a real preamble
+  replaces a false frame.
 - Fine timing by the pseudo-multipath combined metric and a sign-quantized
-  preamble cross-correlation for first-arrival placement.
+  preamble cross-correlation for first-arrival placement, with a far-path
+  scan of up to 224 lags that places a frame on a first path beyond the
+  prefix and flags it (`far`).
 - Carrier offset over +/-2 subcarriers from both lags, per-stream derotation.
-- Shared continuous-flow 256-point FFT, least-squares channel estimate,
-  pilot tracking of common phase and timing drift with symbol slip.
-- FRAME records released a fixed `DECISION_LATENCY` (17,000 cycles) after
+- A per-frame power-of-two window gain ahead of the shared continuous-flow
+  256-point FFT, so weak streams keep their precision, least-squares
+  channel estimate interpolated across DC, and pilot tracking of common
+  phase and timing drift with symbol slip.
+- FRAME records released a fixed `DECISION_LATENCY` (26,400 cycles) after
   the decided last preamble sample, and SYMBOL records with 200 equalized
   subcarriers.
 - APB4 register file with per-stream configuration, counters, interrupt
@@ -40,7 +46,8 @@ per-subcarrier reliability. It runs on one 425 MHz clock and targets ASAP7.
   `sw/fmg_ofdmrx_regs.h`.
 
 The specification is `doc/interface.rst`, the design review table is
-`doc/design_review.rst`, and the design notes are in `doc/design.rst`.
+`doc/design_review.rst`, the design notes are in `doc/design.rst` and the
+verification plan is in `doc/verification.rst`.
 
 ## Running
 
@@ -54,106 +61,139 @@ make lint elab test coverage formal mutants
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every shipped build (1, 8 and 32 streams, 12 and 16 bits) |
 | `make elab` | Yosys reads the whole design and fails on a latch, a loop, or an undriven or multiply driven net |
-| `make test` | unit tests, model self-tests and top-level tests, ending with `N passed, N failed` |
+| `make test` | unit tests, model self-tests and top-level tests side by side, ending with `N passed, N failed` |
 | `make coverage` | line, branch and cover-point coverage over the unit and top-level tests |
 | `make formal` | SymbiYosys proofs of ordering, ownership and accounting at small sizes |
 | `make mutants` | the mutant table in `dv/mutants/table.rst`, deliberate one-line test bugs applied to copies |
 | `make synth` | ORFS synthesis of the full design on ASAP7 and a slow-corner timing report (not in CI) |
-| `make pnr` | ORFS layout of one unit at reduced size from the same config and SDC, by default `fmg_correlator` at 8 streams, because the full design is far past 40,000 cells (not in CI) |
+| `make pnr` | ORFS layout of one unit at reduced size from the same config and SDC, then `make pnr-check` (not in CI) |
+| `make pnr-check` | reads a layout run's own reports and fails on a missing report, an unrouted net, a router DRC violation or negative setup or hold slack |
+| `make gates` | the one-stream netlist from X through reset in Icarus, then one top-level test in Verilator (not in CI) |
 | `dv/tb/targets.sh` | the long target runs, parts in parallel (not in CI) |
 
-CI runs `.ci/run`, which installs what is missing (Debian packages, NumPy,
-SciPy and pytest) and then runs the command above. A test listed in
-`dv/known_failures.txt` is reported but does not fail `make test`.
+Job counts follow `nproc` and can be set with `TEST_JOBS`, `JOBS`,
+`LINT_JOBS`, `FORMAL_JOBS`, `COV_BUILD_JOBS`, `COV_RUN_JOBS` and
+`MUTANT_JOBS`. CI runs `.ci/run`, which installs what is missing (Debian
+packages, ccache, NumPy, SciPy and pytest) and then runs the command above.
+A test listed in `dv/known_failures.txt` is reported but does not fail
+`make test`.
 
 ## Results
 
-Measured on this tree unless a row says otherwise. Each figure names the
-command that produced it.
+Each figure names the command that produced it and the tree it ran on. The
+final tree is the one this README ships with.
 
 | Figure | Target | Measured | Command |
 |---|---|---|---|
-| RMS start error against the model, SUI-3, 10 dB | within 1 sample, 2,000 frames on each of 4 streams | design 0.740, model 0.740 samples, over 500 frames on each of 4 streams | `dv/tb/targets.sh target_sui3 0 9 3` |
-| Starts inside the ISI-free window, SUI-3, 10 dB | at least 99% | 99.85% (1,996 of 2,000 frames found, design and model alike) | `dv/tb/targets.sh target_sui3 0 9 3` |
-| Decision latency under 32-stream load | one constant, no variation | every FRAME of `aligned32` and `load32` (64) at exactly 17,000 cycles | `make -C dv/tb test TESTS="aligned32 load32"` |
-| Residual CFO, SUI-3, 10 dB | at most 2% of the spacing | RMS 0.445%, worst frame 3.0% (fixed channel); the mobile case was not run through the design at scale | `dv/tb/targets.sh target_sui3 0 9 3` |
-| Dropped samples, 32 streams at 11 Msps | none over 200 frames each | none over 2 frames each (`load32`) | `make -C dv/tb test TESTS=load32` |
-| Line and branch coverage | 90% each | 99.3% lines, 98.9% branches, 46 of 53 cover points | `make coverage` |
-| Formal proofs | pass | 13 of 13 (bounds in `formal/README.rst`) | `make formal` |
-| Mutants | all killed, at most two waived | 28 killed, 2 waived with reasons, of 30 | `make mutants` |
-| Clock at the ASAP7 slow corner, after synthesis | 425 MHz (2,353 ps), no negative slack | worst setup slack -433.8 ps in the fine-timing engine (16 endpoints), every other unit met, worst hold slack +47.7 ps, on the RTL before the plateau hold and the CFO queue | `make synth` |
-| Size after synthesis, 32 streams, 16 bits | | 1,038,307 cells, 297,002 um2, 251 RAM macros | `make synth` |
-| Simulation speed | | 94,000 cycles/s at 1 stream, 45,000 at 8, 16,000 to 19,000 at 32 | `make -C dv/tb test` (`build/tb/results.txt`) |
-| Target run time | | about 4 minutes a part of 200 frames, 10 parts in 16 minutes on 3 cores | `dv/tb/targets.sh` |
+| RMS start error against the model, SUI-3, 10 dB | within 1 sample, 2,000 frames on each of 4 streams | design 0.774 and model 0.774 samples over the 7,980 of 8,000 frames both found (2,000 on each of 4 streams), on the tree before the far-path scan, the new carrier-offset rule and the search while tracking (commit 0f98e0d) | `dv/tb/targets.sh target_sui3 0 39 2` |
+| Starts inside the ISI-free window, SUI-3, 10 dB | at least 99% | 99.79%, design and model alike, same run and tree | `dv/tb/targets.sh target_sui3 0 39 2` |
+| The same on the final tree, with the far-path scan on | | design 0.542 and model 0.542 samples RMS, 100.00% ISI-free, `far` set in none of 400 frames (parts 0 and 1, 100 frames on each of 4 streams) | `dv/tb/targets.sh target_sui3 0 1 2` |
+| Decision latency under 32-stream load | one constant, no variation | every FRAME of the no-drop run (6,400) and of `aligned32`, `load32` and `aligned32_far` at exactly 26,400 cycles | `dv/tb/targets.sh target_nodrop 0 9 3`, `make -C dv/tb test TESTS="aligned32 load32 aligned32_far"` |
+| Residual CFO, SUI-3, 10 dB | at most 2% of the spacing | final tree: RMS 0.440%, worst 1.78% over 400 frames (`target_sui3 0 1 2`), and on tree 0f98e0d over 7,980 frames: RMS 0.442%, worst 3.16% | `dv/tb/targets.sh target_sui3 0 1 2` and `target_sui3 0 39 2` |
+| Equalized-carrier error by level, SUI-1, 30 dB | within 64 LSB RMS and 256 LSB peak | worst record RMS and peak at 0, -9, -18, -27, -36, -45, -54 and -63 dB: 12.6/50, 10.0/34, 11.4/59, 9.1/37, 12.0/38, 15.8/115, 10.8/38 and 9.3/39 LSB. Frames were found at every level, so the sweep did not reach a level where detection stops | `make -C dv/tb test TESTS=level_sweep` |
+| Dropped samples, 32 streams at 11 Msps | none over 200 frames each | none: 32 streams at 11 Msps, 200 frames each (1,056-sample frames of preamble, FCH and one symbol at a 1/32 prefix, gaps of 700 to 763 samples), 6,400 of 6,400 frames found and matched | `dv/tb/targets.sh target_nodrop 0 9 3` |
+| Tests | all pass | 80 passed, 0 failed, with `random32` reported as the one known failure | `make test` |
+| Line and branch coverage | 90% each | 98.8% lines (643 of 651), 98.7% branches (1,232 of 1,248), 51 of 53 cover points, over the 1- and 8-stream builds | `make coverage` |
+| Formal proofs | pass | 13 of 13 proofs and their four concurrent-SVA simulations (bounds in `formal/README.rst`) | `make formal` |
+| Mutants | all killed, at most two waived | MUTANTS | `make mutants` |
+| Clock at the ASAP7 slow corner, after synthesis | 425 MHz (2,353 ps), no negative slack | the full design was not synthesized again. The fine-timing engine alone, on the tree with registered metric read addresses and before the far-path scan, has a worst setup slack of -317.5 ps on 16 endpoints (was -433.8 ps) and a worst hold slack of +67.2 ps, with 420,333 cells and 77,222 um2 | the flow's `synth` step with `DESIGN_NAME=fmg_fine_timing` from `syn/config.mk`, timed by `syn/synth_timing.tcl` |
+| Layout, `fmg_ingress` at 32 streams | every net routed, no DRC, no negative slack | 2,065 cells, routed with 0 DRC violations, worst setup slack +1,313 ps, worst hold slack +0.8 ps (worst over the slow and fast corners) | `make pnr PNR_TOP=fmg_ingress PNR_PARAMS="NUM_STREAMS 32" PNR_VARIANT=pnr_ingress_s32` |
+| Simulation speed | | 10,000 to 19,000 cycles/s a run with five runs side by side on a loaded 8-core machine | `make -C dv/tb test` (`build/tb/results.txt`) |
+| CI time | half an hour | CI_TIME | `.ci/run` |
 
 ## Known issues
 
 Each line is an open problem with its reason. None of them is hidden by a
 test: the failing tests stay in the suite.
 
-- The far-path scan is not built. The quality bit `far` is always 0, so a
-  SUI-6 frame whose stronger echo hides the first path is reported at the
-  placement the first-arrival rule gives (112 samples late at 8 Msps, 128 at
-  11 Msps) without a flag. The scan needs about 330 more cycles a job and a
-  third job buffer to stay within the 300-cycle budget.
-- Top-level `echo` fails: on the SUI-6 stronger-echo case the design counts
-  one false detection on stream 1 where the model counts none. Both real
-  frames are found and match.
-- Top-level `levels` fails: the stream 24 dB below full scale misses the
-  equalized-carrier peak bound (about 45 LSB RMS and 450 LSB peak against 64
-  and 256), because the FFT's fixed 1/16 scaling leaves a weak stream few
-  bits. A block-floating-point FFT or an input gain per stream would fix it.
-- The target runs are shorter than the targets ask: 500 frames on each of 4
-  streams instead of 2,000, and the no-drop run at 32 x 11 Msps over 2
-  frames a stream instead of 200. The mobile 277.8 Hz case was run through
-  the model only (4 parts): 99.5% to 100% of starts ISI-free and a worst
-  residual CFO of 2.54%, which misses 2% in one frame.
-- Residual CFO misses 2% in single frames: the worst of 2,000 SUI-3 frames
-  was 3.0% (RMS 0.445%), a deep fade that the model also gives, so it is
-  limited by noise. The target is met as an RMS and missed per frame.
-- In the SUI-3 target run 84 of 7,947 SYMBOL records and 30 FRAME quality
-  fields (the metric level and the low flag) differ from the model beyond
-  the stated bounds. Most are symbols whose faded pilots make the sign
-  decision or the common phase ambiguous, so that design and model settle
-  differently. The model does not yet flag such records the way it flags
-  ambiguous starts, so `targets.sh` reports these parts as failing.
-- Seven cover points are not hit, listed with reasons in
-  `dv/coverage/known_shortfalls.txt` (a restart with work in flight at the top
-  level, a flush on disable at the top level, a late decision at the top
-  level, a restart while tracking at the top level, and three stale-item
-  cases in the unit tests).
-- Subcarriers +1 and -1 take `H(+-2)`, which leaves an error of about
-  2 pi BACKOFF / 256 rad on them even on a clean channel. Interpolating
-  across DC would remove it.
-- The pilot timing estimate reaches only about +/-0.73 sample before the
-  +/-88 pair wraps, so a drift above about 0.1 sample a symbol is not
-  tracked.
-- The single-stream matrix of SUI-1 and SUI-3 at 10 and 30 dB, both rates
-  and every prefix is not complete at the top level: SUI-1 at 10 and 30 dB,
-  SUI-3 at 30 dB and 11 Msps at 1/4, 1/8 and 1/32 have no single-stream case.
-- The fine-timing engine reads the arrival cycle of the decided last
-  section-B sample from its buffer. When the metric peak lies at the late
-  edge of the search and the first arrival is also late (more than
-  `d^ + S`), that sample lies beyond the snapshot. This was found by
-  reading the design and has not been seen in a run.
-- At S = 32, E = 48, a 1/4 prefix and 11 Msps the 32nd queued job still
-  needs a sample about 997 samples old against the 1,024 kept, so history
-  retention has almost no margin. No test overwrites a job's samples.
-- A restart in the middle of a frame's symbols can give a false FRAME at the
-  burst's end, after which the stream can miss its next real frame.
-- The fine-timing metric tree does 40-bit additions in one stage and the
-  cross-correlation two 18-bit additions in one stage. Neither has been
-  checked against the 425 MHz clock.
-- The fine-timing engine misses 425 MHz after synthesis by 433.8 ps on 16
-  endpoints (first attempt). The path runs from the metric state register
-  through a gate driving 49 loads to the read address of the 16 clean-copy
-  buffer macros, and registering that address is the planned fix. The
-  register file's APB read decode (+23.9 ps) and the equalizer's bank read
-  address (+84.6 ps) have little margin.
-- `make pnr` lays out one unit at reduced size from the same config and SDC,
-  by default `fmg_correlator` at `NUM_STREAMS=8`, because the full design is
-  far past 40,000 cells. It has not been run, and the synthesized netlist has
-  not been simulated from X in Icarus.
+- `random32` fails: stream 15 (1/8 prefix, about 10 dB below full scale,
+  SUI channel) misses the equalized-carrier peak bound on faded edge
+  carriers (up to 886 LSB against 256, RMS within the bound), where the
+  outputs lie near 2.3 and differ from the model by 2 to 4%. The cause has
+  not been traced.
+- The far-path scan flags a first path only when it is at most 3 dB below
+  the strongest near path, because both 64-tap halves must reach half of
+  the near peak to keep the sidelobes out. A weaker first path keeps the
+  near placement without a flag. A first path close to 128 samples ahead
+  adds its replica to the near peak, so `far` can be missed there. In a
+  floating-point walk of SUI-6 at 10 dB (about 95 frames a case) `far` was
+  set on a sidelobe ahead of the first path in up to 3 frames (8 Msps, 1/8
+  prefix), placing the start about 137 samples early.
+- Under aligned load a far frame start leaves the history before its job
+  reads it, and the FRAME then carries `far` and `lost` at the near peak.
+  At 11 Msps, a 1/4 prefix and a first path 220 samples ahead this happens
+  from the 10th of 32 aligned jobs, and at 8 Msps with a path 160 ahead from
+  the 25th. A time-only ring of the evicted entries would remove it.
+- History retention keeps 16 samples of margin for the 32nd aligned job at
+  the 300-cycle job budget (about 27 at the measured 286 cycles), at S = 32,
+  E = 48, a 1/4 prefix and 11 Msps.
+- The fine-timing engine misses 425 MHz after synthesis by 317.5 ps on 16
+  endpoints (engine alone, second attempt, was 433.8 ps). The metric's read
+  addresses now come from flops, but bit 0 of the two clean copies'
+  addresses is always equal, so synthesis merges the two flops and one
+  inverter drives 49 loads ahead of the cross-correlation's read mux.
+  Keeping the flops apart or buffering the net is the planned fix. The run
+  predates the metric's three-multiply products, and the full design has
+  not been synthesized again.
+- The fine-timing snapshot keeps the history column's stale time, arrival
+  and sample bits for span positions before a stream's first sample since
+  reset (the samples themselves read as zero). A frame whose start lies
+  before that sample would report a wrong time. The history read check
+  leaves those positions out.
+- A stream does not search from a plateau's first sample to its decision
+  (about 900 samples at 11 Msps with a full job queue), and it is blind for
+  255 + CP samples after a tracked frame's last window. A preamble whose
+  section A ends in either interval is missed, which includes frames with
+  no gap between them. While a frame is tracked, a preamble more than 12 dB
+  weaker than it is not detected.
+- A frame replaced by a newer one keeps the stream's epoch, so a slip that
+  its last started window posts late can move the new frame's windows by
+  one sample, and that window's end can set STATE to SEARCH while the new
+  frame is read. The 4-bit epoch can also wrap back to a live item's value
+  after 16 restarts while the item waits.
+- Residual CFO misses 2% in single frames. The design gave 3.16% worst
+  over 7,980 SUI-3 10 dB frames (RMS 0.442%) before the lag-64 estimate was
+  weighted in at 1/8. An evaluation of both rules on the model's own frames,
+  with a script that is not kept in the repository, gave 3.02% worst before
+  and 3.04% after for 1,996 SUI-3 frames (RMS 0.445% and 0.432%, 99.9th
+  percentile 1.74% and 1.72%), and 3.10% and 3.05% for 1,991 mobile frames
+  (RMS 0.521% and 0.513%). The worst frames have the lag-64, section-A and
+  section-B estimates agreeing at an effective SNR of about 3 dB, so the
+  limit is noise in deep fades. The target is met as an RMS and missed per
+  frame.
+- The mobile case at 277.8 Hz has not run through the design at the stated
+  length (2,000 frames on each of 4 streams), and its figures above come
+  from the model. The SUI-3 run at the stated length ran on the tree before
+  the far-path scan, the new carrier-offset rule and the search while
+  tracking, and the final tree has run 400 of those frames.
+- About 8% of SUI-3 10 dB SYMBOL records are marked ambiguous by the model
+  (a faded pilot, a sign decision within 2^-4 of its axis, or a phase
+  carried from an ambiguous record) and are checked for window and order
+  only. With that, target parts 0 and 1 of the final tree show no
+  unexplained difference, but the full 40 parts have not run on it.
+- Two cover points are not hit (`stale_both_in_one_cycle` and `stale_slip`),
+  listed with reasons in `dv/coverage/known_shortfalls.txt`.
+- Mutant m32 (`fmg_chan_rotate.sv`, a rounding constant) survived the symbol
+  unit test in one run and is counted by `make mutants`.
+- Pilot drift is tracked only below `5 / (22 L)` sample a symbol, with `L`
+  the slip lag (the specification's limit), and noise narrows it. No
+  top-level test slips at 11 Msps, where the model's fixed slip lag of 2
+  differed from the design in 4 of 36 symbols of a 250 ppm case.
+- A frame whose level rises more than about 18 dB after its first peak
+  saturates the FFT input once the window gain is applied. This was found
+  by reasoning and has not been seen in a run.
+- The specification does not say whether SYMBOLS and FRAMES count a record
+  or a FRAME header that a restart discards, and the testbench accepts
+  either.
+- `make pnr` has laid out `fmg_ingress` only. `fmg_correlator` at 8 streams
+  is 105,019 cells after synthesis, past what the flow routes here, and
+  the larger units are further past it. A layout of `fmg_out_buf` at 32
+  streams (34,902 cells) was started and had not finished when this was
+  written.
+- `make gates` has not completed: the one-stream build going into ABC had
+  898,004 gates, and its synthesis did not finish in 46 minutes on a loaded
+  machine, so neither the reset check from X nor the gate-level test has
+  run on a netlist.
 - The output buffer keeps its pending FRAME headers (4,928 bits) in flops
   outside the RAM wrappers, and the NCO sine tables are 16 kbit each, so
   synthesis runs with `SYNTH_MEMORY_MAX_BITS` raised to 16,384.
