@@ -95,11 +95,11 @@ final tree is the one this README ships with.
 | Tests | all pass | 80 passed, 0 failed, with `random32` reported as the one known failure | `make test` |
 | Line and branch coverage | 90% each | 98.8% lines (643 of 651), 98.7% branches (1,232 of 1,248), 51 of 53 cover points, over the 1- and 8-stream builds | `make coverage` |
 | Formal proofs | pass | 13 of 13 proofs and their four concurrent-SVA simulations (bounds in `formal/README.rst`) | `make formal` |
-| Mutants | all killed, at most two waived | MUTANTS | `make mutants` |
+| Mutants | all killed, at most two waived | 35 killed and 2 waived with their reasons, of 37 (deliberate test bugs on copies, `dv/mutants/table.rst`) | `make mutants` |
 | Clock at the ASAP7 slow corner, after synthesis | 425 MHz (2,353 ps), no negative slack | the full design was not synthesized again. The fine-timing engine alone, on the tree with registered metric read addresses and before the far-path scan, has a worst setup slack of -317.5 ps on 16 endpoints (was -433.8 ps) and a worst hold slack of +67.2 ps, with 420,333 cells and 77,222 um2 | the flow's `synth` step with `DESIGN_NAME=fmg_fine_timing` from `syn/config.mk`, timed by `syn/synth_timing.tcl` |
 | Layout, `fmg_ingress` at 32 streams | every net routed, no DRC, no negative slack | 2,065 cells, routed with 0 DRC violations, worst setup slack +1,313 ps, worst hold slack +0.8 ps (worst over the slow and fast corners) | `make pnr PNR_TOP=fmg_ingress PNR_PARAMS="NUM_STREAMS 32" PNR_VARIANT=pnr_ingress_s32` |
 | Simulation speed | | 10,000 to 19,000 cycles/s a run with five runs side by side on a loaded 8-core machine | `make -C dv/tb test` (`build/tb/results.txt`) |
-| CI time | half an hour | CI_TIME | `.ci/run` |
+| CI time | half an hour | about 45 minutes on this 8-core machine with a layout running beside it: lint, elab and test 15, coverage 8, formal 2 and mutants 20 | `.ci/run` |
 
 ## Known issues
 
@@ -173,8 +173,9 @@ test: the failing tests stay in the suite.
   unexplained difference, but the full 40 parts have not run on it.
 - Two cover points are not hit (`stale_both_in_one_cycle` and `stale_slip`),
   listed with reasons in `dv/coverage/known_shortfalls.txt`.
-- Mutant m32 (`fmg_chan_rotate.sv`, a rounding constant) survived the symbol
-  unit test in one run and is counted by `make mutants`.
+- CI takes about 45 minutes against the half-hour aim. The mutants are the
+  longest part, because each runs its unit suite whole, and the front-end
+  suite runs its nine tests one after another (about 10 minutes).
 - Pilot drift is tracked only below `5 / (22 L)` sample a symbol, with `L`
   the slip lag (the specification's limit), and noise narrows it. No
   top-level test slips at 11 Msps, where the model's fixed slip lag of 2
