@@ -99,9 +99,9 @@ so, and the README lists it among the known issues.
      - medium
      - The injected copy is also scaled by the exponent of the stream's
        measured RMS.
-     - Top-level ``levels`` (levels spread over 24 dB). The starts match
-       the model, and the weakest stream misses the carrier bound, which is
-       listed among the known issues.
+     - Top-level ``levels`` (levels spread over 24 dB) and ``level_sweep``
+       (full scale down to -63 dB). The starts and the carriers match the
+       model since the window gain (R6-2).
    * - 10
      - The target runs could not fit in CI.
      - medium
