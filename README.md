@@ -190,8 +190,8 @@ test: the failing tests stay in the suite.
 - `make pnr` has laid out `fmg_ingress` only. `fmg_correlator` at 8 streams
   is 105,019 cells after synthesis, past what the flow routes here, and
   the larger units are further past it. A layout of `fmg_out_buf` at 32
-  streams (34,902 cells) was started and had not finished when this was
-  written.
+  streams (34,902 cells) reached detailed routing and was stopped there by
+  its 90-minute limit on the shared machine.
 - `make gates` has not completed: the one-stream build going into ABC had
   898,004 gates, and its synthesis did not finish in 46 minutes on a loaded
   machine, so neither the reset check from X nor the gate-level test has
