@@ -248,11 +248,11 @@ lag-128 sum at ``d^`` (``P128b``) give the estimate, in subcarrier spacings
    e    = eu + (e64 - eu) / 8
 
 The lag-128 estimate is unwrapped with the lag-64 one and then averaged
-with it. The lag-64 estimate turns half the phase per subcarrier over a
-shorter span, so its variance is about six times that of the lag-128
-estimate, and its weight is 1/8 (a shift) at every prefix. Note that the
-two estimates share section A's samples, so the weight is lower than their
-variances alone would give.
+with it, the lag-64 estimate at a weight of 1/8 (a shift) at every prefix.
+The lag-64 sum sees half the phase per subcarrier, and it shares section
+A's samples with the lag-128 sum. On faded SUI-3 frames at 10 dB with a 1/4
+prefix its error variance is about 2.4 times that of the lag-128 estimate,
+at a correlation of about 0.4, which puts the best linear weight near 0.13.
 
 The CFO field is ``round(e * 2^13)`` as a signed 16-bit number. The
 derotator applies ``exp(-j 2 pi e i / 256)`` to sample ``i``, with the

@@ -33,9 +33,9 @@ module fmg_cfo
   localparam int unsigned CFO_FRAC_W = 13;
   localparam int unsigned CFO_SHIFT = FINE_W - 1 - CFO_FRAC_W;
 
-  // The lag-64 estimate has about six times the variance of the lag-128 one,
-  // and a weight of 1/8 gave the lowest RMS error on faded frames for every
-  // prefix
+  // On faded frames the lag-64 error has about 2.4 times the variance of the
+  // lag-128 one and is partly shared with it through section A. The best
+  // linear weight is then about 0.13, so we take 1/8.
   localparam int unsigned WEIGHT64_SHIFT = 3;
 
   // Two subcarriers and one subcarrier in fine angle units (pi = 2^(FINE_W-1))
