@@ -80,6 +80,18 @@ The NCO lane is stateless: it multiplies the increment by the sample's
 offset, looks up a quarter-wave table of 1,024 entries and rotates the
 sample, in six cycles.
 
+We looked at what limits the residual offset on the model's own target
+frames (about 10,000 each of SUI-3 and mobile SUI-3 at 10 dB). The first
+peak lies close to the true end of section A (from -1 to +8 samples for
+98% of frames), and the same rule with its sums at ``d_pk - 256 - CP`` and
+``d_pk`` gives a worst frame of 3.02% and 3.05% of a spacing against 3.04%
+and 3.05% today. A lag-192 sum over section A gets a best linear weight of
+only 0.02 to 0.05, and a lag-128 refinement on the derotated samples at
+``d_pk`` is no better, so the block forms neither. The worst frames lie at
+2 to 8 dB effective SNR, where the error is noise. In the mobile case the
+fading alone moves a frame's apparent offset by up to 2% of a spacing with
+no noise at all.
+
 Fine timing
 -----------
 
