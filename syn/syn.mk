@@ -63,29 +63,50 @@ GATES_STREAMS ?= 1
 GATES_WIDTH ?= 16
 GATES_TEST ?= single_smoke
 GATES_TIMEOUT ?= 3600
-GATES_VARIANT ?= gates_s$(GATES_STREAMS)$(if $(filter-out 16,$(GATES_WIDTH)),w$(GATES_WIDTH))
+GATES_BUILD := s$(GATES_STREAMS)$(if $(filter-out 16,$(GATES_WIDTH)),w$(GATES_WIDTH))
+GATES_VARIANT ?= gates_$(GATES_BUILD)
 SYN_GATES := $(SYN_BUILD)/$(GATES_VARIANT)
-GATES_NETLIST := $(SYN_GATES)/results/asap7/fmg_ofdmrx/$(GATES_VARIANT)/1_2_yosys.v
+GATES_FLOW_NETLIST := $(SYN_GATES)/results/asap7/fmg_ofdmrx/$(GATES_VARIANT)/1_2_yosys.v
 GATES_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATES_MACROS := $(addprefix rtl/,$(shell sed 's|^rtl/||' rtl/macros/fmg_asap7_macros.f))
 GATES_TB := $(addprefix dv/tb/,fmg_tb_pkg.sv fmg_tb_channelizer.sv fmg_tb_apb_master.sv \
   fmg_tb_demapper.sv fmg_tb_scoreboard.sv fmg_tb_top.sv)
 
-.PHONY: gates gates-netlist gates-reset gates-test
+# A netlist made by another run of the flow can be checked in place of our
+# own, for example the full design's after make synth:
+# make gates GATES_NETLIST=build/synth/full/results/asap7/fmg_ofdmrx/base/1_2_yosys.v
+#   GATES_STREAMS=32 GATES_TEST=aligned32
+GATES_NETLIST ?= $(GATES_FLOW_NETLIST)
 
-gates: gates-reset gates-test
+.PHONY: gates gates-netlist gates-reset gates-test gates-test-line
 
-# The netlist is mapped with the flow's area script. The speed script runs
-# five mapping rounds over the 900,000 gates of even one stream, which is far
-# too slow for a netlist whose timing we do not check.
+gates: gates-test-line gates-reset gates-test
+
+# The test's line in tests.txt must name the build of the netlist. This is
+# checked first, to avoid finding out after the synthesis.
+gates-test-line:
+	@awk -v test=$(GATES_TEST) -v build=$(GATES_BUILD) '$$1 == test { found = 1; \
+	  if ($$2 != build) { print "FAIL: gates_" test " runs on build " $$2 ", netlist is " build; exit 1 } } \
+	  END { if (!found) { print "FAIL: gates_" test " not in dv/tb/tests.txt"; exit 1 } }' dv/tb/tests.txt
+
+# The netlist is mapped with the flow's area script, which runs one mapping
+# round where the speed script runs five, and keeps its module hierarchy so
+# that ABC maps one module at a time. Flat, even one stream goes into ABC as
+# 900,000 gates and did not finish in 46 minutes.
 gates-netlist: syn-tree
 	@mkdir -p $(SYN_GATES)
+ifeq ($(GATES_NETLIST),$(GATES_FLOW_NETLIST))
 	@echo "gates: synthesis of NUM_STREAMS=$(GATES_STREAMS) SAMPLE_W=$(GATES_WIDTH), log in $(SYN_GATES)/flow.log"
 	@cd $(SYN_GATES) && TMPDIR=/tmp $(SYN_FLOW) WORK_HOME=$(SYN_GATES) FLOW_VARIANT=$(GATES_VARIANT) \
-	  ABC_AREA=1 VERILOG_TOP_PARAMS="NUM_STREAMS $(GATES_STREAMS) SAMPLE_W $(GATES_WIDTH)" $(GATES_NETLIST) \
+	  ABC_AREA=1 SYNTH_HIERARCHICAL=1 \
+	  VERILOG_TOP_PARAMS="NUM_STREAMS $(GATES_STREAMS) SAMPLE_W $(GATES_WIDTH)" $(GATES_NETLIST) \
 	  > $(SYN_GATES)/flow.log 2>&1 || { tail -n 30 $(SYN_GATES)/flow.log; exit 1; }
 	@grep -E 'cells$$|Chip area' $(SYN_GATES)/reports/asap7/fmg_ofdmrx/$(GATES_VARIANT)/synth_stat.txt | tail -n 2
+else
+	@test -f $(GATES_NETLIST) || { echo "FAIL: gates netlist $(GATES_NETLIST) not found"; exit 1; }
+	@echo "gates: checking $(GATES_NETLIST) as NUM_STREAMS=$(GATES_STREAMS) SAMPLE_W=$(GATES_WIDTH)"
+endif
 
 gates-reset: gates-netlist
 	@iverilog -g2012 -o $(SYN_GATES)/reset.vvp -s fmg_gates_reset_tb $(GATES_CELLS) \
@@ -100,7 +121,7 @@ gates-reset: gates-netlist
 
 # The netlist goes behind a wrapper with the RTL's name and parameters, and
 # the test runs with the case, plusargs and seed of its line in tests.txt
-gates-test: gates-netlist
+gates-test: gates-test-line gates-netlist
 	@sed 's/^module fmg_ofdmrx(/module fmg_ofdmrx_netlist(/' $(GATES_NETLIST) > $(SYN_GATES)/netlist.v
 	@$(VERILATOR) --binary --timing --assert -j 2 --top-module fmg_tb_top \
 	  -Wno-fatal -Wno-lint -Wno-style --timescale 1ps/1ps --x-assign unique --x-initial unique \
