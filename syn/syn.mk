@@ -119,8 +119,28 @@ gates-reset: gates-netlist
 	  echo "FAIL: gates_reset exit status $$status (log in $(SYN_GATES)/reset.log)"; exit 1; \
 	fi
 
-# The netlist goes behind a wrapper with the RTL's name and parameters, and
-# the test runs with the case, plusargs and seed of its line in tests.txt
+# Runs GATES_TEST on the testbench in folder $(1) with the case, plusargs and
+# seed of its line in tests.txt, and names the result $(2)
+define gates_run
+	@set -- $$(awk -v test=$(GATES_TEST) '$$1 == test { print NR, $$0; exit }' dv/tb/tests.txt); \
+	seed=$$1; case_name=$$4; shift 4; \
+	path=$(CURDIR)/dv/tests/cases/$$case_name; \
+	if [ ! -f $$path.beats ]; then \
+	  path=$(SYN_GATES)/cases/$$case_name; \
+	  python3 dv/model/gen_cases.py --case $$case_name --out $(SYN_GATES)/cases > /dev/null || exit 1; \
+	fi; \
+	log=$(1)/$(GATES_TEST).log; \
+	timeout $(GATES_TIMEOUT) $(1)/Vfmg_tb_top +test=$(GATES_TEST) +case=$$path "$$@" \
+	  +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed +verilator+quiet > $$log 2>&1; \
+	status=$$?; \
+	grep -E '^INFO: [0-9]+ cycles|^(PASS|FAIL): ' $$log | tail -n 3; \
+	if [ $$status -ne 0 ] || ! tail -n 1 $$log | grep -q '^PASS: $(GATES_TEST)$$'; then \
+	  echo "FAIL: $(2) exit status $$status (log in $$log)"; exit 1; \
+	fi; \
+	echo "PASS: $(2)"
+endef
+
+# The netlist goes behind a wrapper with the RTL's name and parameters
 gates-test: gates-test-line gates-netlist
 	@sed 's/^module fmg_ofdmrx(/module fmg_ofdmrx_netlist(/' $(GATES_NETLIST) > $(SYN_GATES)/netlist.v
 	@$(VERILATOR) --binary --timing --assert -j 2 --top-module fmg_tb_top \
@@ -131,20 +151,22 @@ gates-test: gates-test-line gates-netlist
 	  $(SYN_GATES)/netlist.v syn/fmg_ofdmrx_gates.sv $(GATES_TB) \
 	  > $(SYN_GATES)/tb.build.log 2>&1 || \
 	  { tail -n 20 $(SYN_GATES)/tb.build.log; echo "FAIL: gates_$(GATES_TEST) build"; exit 1; }
-	@set -- $$(awk -v test=$(GATES_TEST) '$$1 == test { print NR, $$0; exit }' dv/tb/tests.txt); \
-	[ $$# -ge 4 ] || { echo "FAIL: gates_$(GATES_TEST) not in dv/tb/tests.txt"; exit 1; }; \
-	seed=$$1; case_name=$$4; shift 4; \
-	path=$(CURDIR)/dv/tests/cases/$$case_name; \
-	if [ ! -f $$path.beats ]; then \
-	  path=$(SYN_GATES)/cases/$$case_name; \
-	  python3 dv/model/gen_cases.py --case $$case_name --out $(SYN_GATES)/cases > /dev/null || exit 1; \
-	fi; \
-	log=$(SYN_GATES)/$(GATES_TEST).log; \
-	timeout $(GATES_TIMEOUT) $(SYN_GATES)/tb/Vfmg_tb_top +test=$(GATES_TEST) +case=$$path "$$@" \
-	  +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed +verilator+quiet > $$log 2>&1; \
-	status=$$?; \
-	grep -E '^INFO: [0-9]+ cycles|^(PASS|FAIL): ' $$log | tail -n 3; \
-	if [ $$status -ne 0 ] || ! tail -n 1 $$log | grep -q '^PASS: $(GATES_TEST)$$'; then \
-	  echo "FAIL: gates_$(GATES_TEST) exit status $$status (log in $$log)"; exit 1; \
-	fi; \
-	echo "PASS: gates_$(GATES_TEST)"
+	$(call gates_run,$(SYN_GATES)/tb,gates_$(GATES_TEST))
+
+# The same test on the RTL with the macro models in place of the behavioural
+# RAMs. No other test builds the RTL this way, and it takes minutes where
+# the netlist takes hours, so a fault in a macro model or in the wrappers'
+# macro mapping shows here first.
+GATES_RTL := rtl/fmg_pkg.sv $(filter-out rtl/fmg_pkg.sv,$(wildcard rtl/fmg_*_pkg.sv))
+GATES_RTL += $(filter-out $(GATES_RTL),$(wildcard rtl/*.sv))
+
+.PHONY: gates-macros
+gates-macros: gates-test-line
+	@mkdir -p $(SYN_GATES)
+	@$(VERILATOR) --binary --timing --assert -j 2 --top-module fmg_tb_top \
+	  -Wno-fatal -Wno-lint -Wno-style --timescale 1ps/1ps --x-assign unique --x-initial unique \
+	  -GNUM_STREAMS=$(GATES_STREAMS) -GSAMPLE_W=$(GATES_WIDTH) +define+FMG_ASAP7_MACROS \
+	  --Mdir $(SYN_GATES)/macros -o Vfmg_tb_top $(GATES_RTL) $(GATES_MACROS) $(GATES_TB) \
+	  > $(SYN_GATES)/macros.build.log 2>&1 || \
+	  { tail -n 20 $(SYN_GATES)/macros.build.log; echo "FAIL: gates_macros_$(GATES_TEST) build"; exit 1; }
+	$(call gates_run,$(SYN_GATES)/macros,gates_macros_$(GATES_TEST))
