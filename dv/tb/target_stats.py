@@ -50,6 +50,7 @@ def figures(pairs):
         "mean": errors.mean(),
         "isi_free": 100 * metrics.isi_free(window, cp, spread).mean(),
         "cfo_rms": 100 * np.sqrt(np.mean(residual**2)),
+        "cfo_p999": 100 * np.percentile(np.abs(residual), 99.9),
         "cfo_worst": 100 * np.abs(residual).max(),
     }
 
@@ -89,7 +90,8 @@ def main(argv=None):
             return 1
         f = figures(pairs)
         print(f"{label}: found {f['found']}, start error RMS {f['rms']:.3f} mean {f['mean']:+.3f} samples, "
-              f"ISI-free {f['isi_free']:.2f}%, residual CFO RMS {f['cfo_rms']:.3f}% worst {f['cfo_worst']:.3f}%")
+              f"ISI-free {f['isi_free']:.2f}%, residual CFO RMS {f['cfo_rms']:.3f}% 99.9th percentile "
+              f"{f['cfo_p999']:.3f}% worst {f['cfo_worst']:.3f}%")
     return 0
 
 
