@@ -51,6 +51,11 @@ module fmg_nco_lane
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [ FRACTION_W+COEFF_W-1:0] delta_full;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                                  upper_half;
+  logic        [            TABLE_W-2:0] low_index;
+  logic        [            TABLE_W-2:0] high_index;
+  logic        [              AMP_W-1:0] rom_low;
+  logic        [              AMP_W-1:0] rom_high;
   logic        [              AMP_W-1:0] rom_sin;
   logic        [              AMP_W-1:0] rom_cos;
   logic        [                    1:0] quadrant_q2;
@@ -128,16 +133,22 @@ module fmg_nco_lane
   assign fraction = {~phase_low_q1[FRACTION_W-1], phase_low_q1[FRACTION_W-2:0]};
   assign delta_full = fraction * TWO_PI;
 
-  fmg_sine_rom u_sin_rom (
-      .index    (phase_upper[TABLE_W-1:0]),
-      .amplitude(rom_sin)
+  // The table is sampled at step centres, so the cosine of entry i is entry
+  // 1023 - i. One of the two always lies below entry 512, so a lane reads
+  // each half of the table once and swaps the answers in the upper half.
+  assign upper_half = phase_upper[TABLE_W-1];
+  assign low_index = phase_upper[TABLE_W-2:0] ^ {(TABLE_W - 1) {upper_half}};
+  assign high_index = ~low_index;
+
+  fmg_sine_rom u_rom (
+      .low_index     (low_index),
+      .low_amplitude (rom_low),
+      .high_index    (high_index),
+      .high_amplitude(rom_high)
   );
 
-  // The table is sampled at step centres, so entry 1023 - i is the cosine
-  fmg_sine_rom u_cos_rom (
-      .index    (~phase_upper[TABLE_W-1:0]),
-      .amplitude(rom_cos)
-  );
+  assign rom_sin = upper_half ? rom_high : rom_low;
+  assign rom_cos = upper_half ? rom_low : rom_high;
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin

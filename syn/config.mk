@@ -17,9 +17,9 @@ export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 export ABC_CLOCK_PERIOD_IN_PS = 2353
 
-# The NCO lanes hold 16-kbit sine and cosine ROMs, which yosys maps to
-# logic. We raise the limit to let them through. Every RAM above 4096 bits
-# goes to a macro through fmg_ram_sp or fmg_ram_1r1w.
+# Each NCO lane holds the two 8-kbit halves of its sine table, which yosys
+# maps to logic. We raise the limit to let them through. Every RAM above
+# 4096 bits goes to a macro through fmg_ram_sp or fmg_ram_1r1w.
 export SYNTH_MEMORY_MAX_BITS ?= 16384
 
 # Macros
