@@ -110,7 +110,9 @@ word alignment), each with two accumulators, one per 64-tap half. The
 window holds 304 samples, so the second half of lag ``j`` simply reads
 window entry ``j + 64``. Both halves take two taps a cycle, which needs 76
 words of prefill and 32 steps, about 110 cycles, with the same one-add
-stages as the near scan.
+stages as the near scan. A half adds 32 pair sums of at most ``2^17`` each,
+so its accumulators are 24 bits, one less than the near scan's 128 taps
+need.
 
 The magnitudes use the near scan's shift, with each half doubled so that
 ``|2 cf|^2`` compares directly against ``C``, and a scaled component of 18
@@ -150,7 +152,7 @@ cycles a job                                    at most 300 (metric about 130,
                                                 about 140, the far read and the
                                                 hand-over about 20)
 job buffers                                     two, unchanged
-far lag registers                               232, two halves of two 25-bit
+far lag registers                               232, two halves of two 24-bit
                                                 components each
 oldest sample a snapshot needs, at posting      ``2 S + E + 527 + 2 CP`` = 767
                                                 samples old

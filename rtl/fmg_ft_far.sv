@@ -51,7 +51,10 @@ module fmg_ft_far
   localparam int unsigned INDEX_W_LAG = 8;
   localparam int unsigned INNER_W = SAMPLE_W_MAX + 2;
   localparam int unsigned SCALED_W = 18;
-  localparam int unsigned WIDE_W = XACC_W + 1;
+  // A half sums 32 pairs of at most 2^17, so its magnitude stays within 2^22
+  // and needs one bit less than the near scan's 128 taps.
+  localparam int unsigned FAR_ACC_W = INNER_W + $clog2(RUN_STEPS) + 1;
+  localparam int unsigned WIDE_W = FAR_ACC_W + 1;
   localparam int unsigned PIPE = 4;
   localparam int unsigned SQUARE_W = 2 * SCALED_W;
   localparam int unsigned HALF_MAG_W = FAR_MAG_W - 1;
@@ -85,8 +88,8 @@ module fmg_ft_far
   logic        [            1:0] negate_im_q1;
   logic signed [    INNER_W-1:0] inner_re_q1     [         2] [  FAR_LAGS];
   logic signed [    INNER_W-1:0] inner_im_q1     [         2] [  FAR_LAGS];
-  logic signed [     XACC_W-1:0] acc_re_q        [         2] [  FAR_LAGS];
-  logic signed [     XACC_W-1:0] acc_im_q        [         2] [  FAR_LAGS];
+  logic signed [  FAR_ACC_W-1:0] acc_re_q        [         2] [  FAR_LAGS];
+  logic signed [  FAR_ACC_W-1:0] acc_im_q        [         2] [  FAR_LAGS];
 
   logic        [    GROUP_W-1:0] group_q;
   logic        [       PIPE-1:0] group_valid_q;
@@ -301,21 +304,23 @@ module fmg_ft_far
     end else if (run_q1) begin
       for (int half = 0; half < 2; half++) begin
         for (int lag = 0; lag < FAR_LAGS; lag++) begin
-          logic signed [XACC_W-1:0] base_re;
-          logic signed [XACC_W-1:0] base_im;
+          logic signed [FAR_ACC_W-1:0] base_re;
+          logic signed [FAR_ACC_W-1:0] base_im;
           base_re = clear_q1 ? '0 : acc_re_q[half][lag];
           base_im = clear_q1 ? '0 : acc_im_q[half][lag];
           acc_re_q[half][lag] <= negate_re_q1[half] ?
-              base_re - XACC_W'(inner_re_q1[half][lag]) : base_re + XACC_W'(inner_re_q1[half][lag]);
+              base_re - FAR_ACC_W'(inner_re_q1[half][lag]) :
+              base_re + FAR_ACC_W'(inner_re_q1[half][lag]);
           acc_im_q[half][lag] <= negate_im_q1[half] ?
-              base_im - XACC_W'(inner_im_q1[half][lag]) : base_im + XACC_W'(inner_im_q1[half][lag]);
+              base_im - FAR_ACC_W'(inner_im_q1[half][lag]) :
+              base_im + FAR_ACC_W'(inner_im_q1[half][lag]);
         end
       end
     end
   end
 
   // Twice the sum at the near shift, saturated to 18 bits
-  function automatic logic signed [SCALED_W-1:0] scale(logic signed [XACC_W-1:0] value,
+  function automatic logic signed [SCALED_W-1:0] scale(logic signed [FAR_ACC_W-1:0] value,
                                                        logic [XSHIFT_W-1:0] shift);
     logic signed [WIDE_W-1:0] doubled;
     doubled = (WIDE_W'(value) <<< 1) >>> shift;
