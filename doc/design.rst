@@ -265,6 +265,19 @@ become due together. A header waits while any earlier record of its own
 stream is still in the buffer or on the bus, which never delays it while
 ``tready`` stays high.
 
+Register file
+-------------
+
+The 13 counters of every stream are flops, 13,312 of them at 32 streams.
+We kept them out of RAM for three reasons. STALE takes events from five
+units and FALSE from two, so those groups can need several updates in one
+cycle. APB reads take no wait states and see an event one cycle after it
+happens, so a RAM would need a read port for APB beside the one its
+read-modify-write uses. And one counter group is 1,024 bits, below the
+4,097 bits at which the RAM wrappers use a macro, so it would be built
+from flops anyway unless groups shared a word, and then events of
+different streams in one cycle would collide again.
+
 Resets
 ------
 
