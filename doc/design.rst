@@ -80,8 +80,8 @@ The NCO lane is stateless: it multiplies the increment by the sample's
 offset, looks up a quarter-wave table of 1,024 entries and rotates the
 sample, in six cycles. The cosine of entry ``i`` is entry ``1023 - i``, and
 exactly one of the two lies in the lower half, so a lane reads each 512-entry
-half once and swaps the answers when ``i`` is in the upper half. This halves
-the table logic and leaves every output bit as it was.
+half once and swaps the answers when ``i`` is in the upper half. This saves
+about 40% of the table logic and leaves every output bit as it was.
 
 Fine timing
 -----------
