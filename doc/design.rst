@@ -78,7 +78,10 @@ streams in adjacent slots can post in adjacent cycles. It launches one job
 a round through a shared 18-iteration CORDIC and adds the lag-64 unwrapping.
 The NCO lane is stateless: it multiplies the increment by the sample's
 offset, looks up a quarter-wave table of 1,024 entries and rotates the
-sample, in six cycles.
+sample, in six cycles. The cosine of entry ``i`` is entry ``1023 - i``, and
+exactly one of the two lies in the lower half, so a lane reads each 512-entry
+half once and swaps the answers when ``i`` is in the upper half. This saves
+about 40% of the table logic and leaves every output bit as it was.
 
 We looked at what limits the residual offset on the model's own target
 frames (about 10,000 each of SUI-3 and mobile SUI-3 at 10 dB). The first
@@ -119,7 +122,9 @@ word alignment), each with two accumulators, one per 64-tap half. The
 window holds 304 samples, so the second half of lag ``j`` simply reads
 window entry ``j + 64``. Both halves take two taps a cycle, which needs 76
 words of prefill and 32 steps, about 110 cycles, with the same one-add
-stages as the near scan.
+stages as the near scan. A half adds 32 pair sums of at most ``2^17`` each,
+so its accumulators are 24 bits, one less than the near scan's 128 taps
+need.
 
 The magnitudes use the near scan's shift, with each half doubled so that
 ``|2 cf|^2`` compares directly against ``C``, and a scaled component of 18
@@ -159,7 +164,7 @@ cycles a job                                    at most 300 (metric about 130,
                                                 about 140, the far read and the
                                                 hand-over about 20)
 job buffers                                     two, unchanged
-far lag registers                               232, two halves of two 25-bit
+far lag registers                               232, two halves of two 24-bit
                                                 components each
 oldest sample a snapshot needs, at posting      ``2 S + E + 527 + 2 CP`` = 767
                                                 samples old
@@ -271,6 +276,19 @@ FRAME headers in one slot per stream. An age matrix orders headers that
 become due together. A header waits while any earlier record of its own
 stream is still in the buffer or on the bus, which never delays it while
 ``tready`` stays high.
+
+Register file
+-------------
+
+The 13 counters of every stream are flops, 13,312 of them at 32 streams.
+We kept them out of RAM for three reasons. STALE takes events from five
+units and FALSE from two, so those groups can need several updates in one
+cycle. APB reads take no wait states and see an event one cycle after it
+happens, so a RAM would need a read port for APB beside the one its
+read-modify-write uses. And one counter group is 1,024 bits, below the
+4,097 bits at which the RAM wrappers use a macro, so it would be built
+from flops anyway unless groups shared a word, and then events of
+different streams in one cycle would collide again.
 
 Resets
 ------
