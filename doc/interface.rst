@@ -470,14 +470,19 @@ so there is no rounding. A stream at RMS 0.25 or above (``x >= -2``) is left
 as it is, and one 24 dB below that (``x = -6``) is scaled by 16. The
 section-B window and every symbol window of the frame use the same ``g``,
 and a BUILD window is never scaled. After scaling a stream's RMS lies
-between about 0.2 and 0.5, depending on the prefix, which leaves at least
-18 dB between the RMS and the input range of 4 for OFDM peaks and for a
-level that rises during the frame. A frame whose level rises further than
-that saturates.
+between about 0.2 and 0.5, depending on the prefix and on where its level
+falls within a step of ``x``. OFDM peaks in one component reach about 2.5
+times that RMS over a frame, so a frame whose level rises after its first
+peak starts to saturate once the rise passes about 10 dB (RMS near 0.5) to
+18 dB (RMS near 0.2). One saturated sample spreads over every bin of its
+window and can move a faded carrier by thousands of LSB.
 
 Because ``Y`` and ``H`` carry the same factor, ``Y / H``, ``rel``, ``phi``
-and ``delta`` do not depend on ``g``, and no record field shows it. The
-model leaves the gain out, and the bounds under accuracy apply as they are.
+and ``delta`` do not depend on ``g`` while no component saturates, and no
+record field shows it. A model may leave the gain out, but it must keep the
+saturation. It clamps each component of ``r`` to ``-32768 2^-g`` to
+``32767 2^-g`` LSB before derotation, which is exactly ``v 2^-g``, and the
+bounds under accuracy then apply as they are.
 
 FFT
 ~~~
