@@ -229,6 +229,10 @@ inverse window is done by conjugating the input and the output. The latency
 from a window's first sample to its first bin is 542 cycles, the same for
 every window, and windows follow each other with no gap.
 
+The unit test measures an error of 1.4 LSB RMS per component on OFDM-like
+windows of RMS 0.3 and a peak of 7.3 LSB over all of its windows, against
+the 4 and 16 LSB of the specification.
+
 Channel estimator, equalizer and output
 ---------------------------------------
 
@@ -236,6 +240,17 @@ The channel estimator keeps the estimate at 32-bit components with 27
 fraction bits, because deep fades of a weak stream lost up to 300 LSB with
 fewer. It stores for each carrier an 18-bit complex inverse with its own
 5-bit shift and the reliability.
+
+A faded carrier is only as good as its bin, and no width in the estimator
+changes that. After the window gain the RMS of ``|H|`` over a frame is 1,300
+to 3,100 LSB in the ``random32`` and ``level_sweep`` cases. A carrier 30 dB
+under it has an ``|H|`` of 40 to 100 LSB, so an FFT error of 2 LSB in its
+section-B bin is 2 to 5% of it, and at high SNR its reliability can still be
+above 1. For example, stream 15 of ``random32`` (29 dB SNR, SUI-3) has a
+carrier at -100 with an ``|H|`` of 52 LSB and a reliability of 1.75. Its
+stored inverse is 3.6% off the exact one, which moves its equalized value
+(magnitude 2.6) by 886 LSB. The stored inverses of the other carriers follow
+their bins to within the bins' own error.
 
 Bins arrive in natural order, so H(+1) cannot be formed when bin 1 passes,
 because H(-2) comes 253 bins later. The estimator skips bin 1, keeps
