@@ -19,8 +19,10 @@ module fmg_chan_apply
   localparam int unsigned PRODUCT_W = FFT_OUT_W + INV_W;
   localparam int unsigned PAIR_W = PRODUCT_W + 1;
   localparam int unsigned SCALED_W = PAIR_W + 3;
+  // Saturation is symmetric because the pilot tracker negates these values to
+  // strip the BPSK sign, and the most negative code would come back unchanged.
   localparam logic signed [SCALED_W-1:0] EQ_MAX = SCALED_W'((1 <<< (EQ_W - 1)) - 1);
-  localparam logic signed [SCALED_W-1:0] EQ_MIN = -SCALED_W'(1 <<< (EQ_W - 1));
+  localparam logic signed [SCALED_W-1:0] EQ_MIN = -EQ_MAX;
 
   logic [3:0] valid_q;
 

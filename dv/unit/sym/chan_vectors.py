@@ -10,6 +10,7 @@ FRAC = 1 << 13
 Y_MAX = (1 << 17) - 1
 OUT_MAX = (1 << 15) - 1
 OUT_MIN = -(1 << 15)
+EQ_MAX = ((1 << 17) - 1) / (1 << 14)
 USED = [k for k in range(-100, 0)] + [k for k in range(1, 101)]
 PILOTS = [13, 38, 63, 88, -88, -63, -38, -13]
 DATA_KIND = {"preamble": 0, "symbol": 1, "build": 2}
@@ -19,6 +20,10 @@ def quantize(values, limit):
     re = np.clip(np.round(values.real * FRAC), -limit, limit)
     im = np.clip(np.round(values.imag * FRAC), -limit, limit)
     return re.astype(np.int64) + 1j * im.astype(np.int64)
+
+
+def sat8(value):
+    return np.clip(value.real, -EQ_MAX, EQ_MAX) + 1j * np.clip(value.imag, -EQ_MAX, EQ_MAX)
 
 
 def channel(rng, gain):
@@ -61,7 +66,7 @@ class Stream:
         self.phase_prev = 0.0
 
     def symbol(self, y):
-        z = {p: y[p % N] * self.hinv[p % N] for p in PILOTS}
+        z = {p: sat8(y[p % N] * self.hinv[p % N]) for p in PILOTS}
         stripped = {}
         margin = np.pi
         for p in PILOTS:
@@ -74,7 +79,7 @@ class Stream:
         delta = slope * 256 / (2 * np.pi * 101)
         out = {}
         for k in USED:
-            value = y[k % N] * self.hinv[k % N] * np.exp(-1j * (phase + 2 * np.pi * k * delta / 256))
+            value = sat8(y[k % N] * self.hinv[k % N]) * np.exp(-1j * (phase + 2 * np.pi * k * delta / 256))
             out[k] = value
         self.phase_prev = phase
         return phase, delta, out, margin
@@ -103,7 +108,9 @@ def main():
     models = {s: Stream() for s in epochs}
     symbol_count = {s: 0 for s in epochs}
 
-    # Window plan: (kind, stream, common phase, drift in samples, stale)
+    # Window plan: (kind, stream, common phase, drift in samples, stale, level).
+    # The last symbol comes 22 dB above its preamble. Its pilots saturate at
+    # both ends of the real axis and the negative ones must be turned over.
     plan = [
         ("preamble", 3, 0, 0, False),
         ("symbol", 3, 0.3, 0.1, False),
@@ -126,13 +133,16 @@ def main():
         ("symbol", 3, 1.6, 0.46, False),
         ("symbol", 12, -2.8, -0.54, False),
         ("symbol", 9, 2.5, -0.46, False),
+        ("preamble", 12, 0, 0, False),
+        ("symbol", 12, 0.0, 0.0, False, 12.0),
     ]
 
     windows = []
     records = []
     slips = []
     stale = 0
-    for kind, stream, phase, drift, is_stale in plan:
+    for kind, stream, phase, drift, is_stale, *level in plan:
+        level = level[0] if level else 1.0
         y = np.zeros(N, complex)
         epoch = epochs.get(stream, 0)
         if is_stale:
@@ -148,7 +158,7 @@ def main():
                     value = signs[PILOTS.index(k)] * (1.0 + 0j)
                 else:
                     value = (rng.choice([-1, 1]) + 1j * rng.choice([-1, 1])) * 0.7
-                y[k % N] = channels[stream][k % N] * value * np.exp(
+                y[k % N] = level * channels[stream][k % N] * value * np.exp(
                     1j * (phase + 2 * np.pi * k * drift / 256))
         else:
             y = (rng.normal(size=N) + 1j * rng.normal(size=N)) * 0.1
@@ -209,8 +219,9 @@ def main():
                 value = out[k]
                 re = int(np.clip(np.floor(value.real * FRAC + 0.5), OUT_MIN, OUT_MAX))
                 im = int(np.clip(np.floor(value.imag * FRAC + 0.5), OUT_MIN, OUT_MAX))
-                handle.write(f"{k} {rel[k % N]} {re} {im} "
-                             f"{value.real * FRAC:.3f} {value.imag * FRAC:.3f}\n")
+                exact_re = np.clip(value.real * FRAC, OUT_MIN, OUT_MAX)
+                exact_im = np.clip(value.imag * FRAC, OUT_MIN, OUT_MAX)
+                handle.write(f"{k} {rel[k % N]} {re} {im} {exact_re:.3f} {exact_im:.3f}\n")
         for stream, epoch, symbol, later in slips:
             handle.write(f"{stream} {epoch} {symbol} {later}\n")
 
