@@ -466,7 +466,9 @@ which follows the stream's RMS at the first peak):
    v = sat16(r 2^g)           each component of the history sample r, before derotation
 
 ``sat16`` clamps to -32768 to 32767 LSB of s2.13. A left shift drops no bit,
-so there is no rounding. A stream at RMS 0.25 or above (``x >= -2``) is left
+so there is no rounding. The derotated sample is rounded back to s2.13 and
+saturated by ``sat16`` as well, because a rotation can carry a component
+up to 1.41 times past the input range. A stream at RMS 0.25 or above (``x >= -2``) is left
 as it is, and one 24 dB below that (``x = -6``) is scaled by 16. The
 section-B window and every symbol window of the frame use the same ``g``,
 and a BUILD window is never scaled. After scaling a stream's RMS lies
@@ -481,8 +483,9 @@ Because ``Y`` and ``H`` carry the same factor, ``Y / H``, ``rel``, ``phi``
 and ``delta`` do not depend on ``g`` while no component saturates, and no
 record field shows it. A model may leave the gain out, but it must keep the
 saturation. It clamps each component of ``r`` to ``-32768 2^-g`` to
-``32767 2^-g`` LSB before derotation, which is exactly ``v 2^-g``, and the
-bounds under accuracy then apply as they are.
+``32767 2^-g`` LSB before derotation, which is exactly ``v 2^-g``, and each
+component of the derotated sample to the same range. The bounds under
+accuracy then apply as they are.
 
 FFT
 ~~~
@@ -515,10 +518,11 @@ subcarrier. Reciprocals use a table seed and a Newton step.
 Pilot tracking and slip
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-For each symbol, ``Zp = Y(p) / H(p)`` on the pilots. Each pilot's BPSK sign
-is decided against the previous symbol's common phase (zero for the first
-symbol of a frame), ``sp = sign(Re(Zp exp(-j phi_prev)))`` with +1 for zero.
-Then, with ``Z'p = sp Zp``:
+For each symbol, ``Zp = sat8(Y(p) / H(p))`` on the pilots, where ``sat8``
+clamps each component to ``-(8 - 2^-14)`` to ``8 - 2^-14``. Each pilot's
+BPSK sign is decided against the previous symbol's common phase (zero for
+the first symbol of a frame), ``sp = sign(Re(Zp exp(-j phi_prev)))`` with +1
+for zero. Then, with ``Z'p = sp Zp``:
 
 .. code-block:: text
 
@@ -564,9 +568,17 @@ For the 200 used subcarriers in the order -100 to -1, 1 to 100:
 
 .. code-block:: text
 
-   out(k) = Y(k) / H(k) * exp(-j (phi + 2 pi k delta / 256))
+   out(k) = sat8(Y(k) / H(k)) * exp(-j (phi + 2 pi k delta / 256))
 
 rounded to s2.13 and saturated, with ``rel(k)`` attached.
+
+The quotient reaches the clamp only on a carrier far under the noise, or
+when the level has risen by about 18 dB since the section-B window, and
+the output then saturates anyway. The clamp still turns a value whose
+components are clamped unequally, and through the pilots it moves ``phi``
+and ``delta``, so a model must apply it. For example, a pilot at
+``-12 + 0.5j`` becomes ``-(8 - 2^-14) + 0.5j``, and after its sign is
+stripped it adds ``8 - 2^-14 - 0.5j`` to the phase sum.
 
 Output records
 --------------
