@@ -467,9 +467,9 @@ which follows the stream's RMS at the first peak):
 
 ``sat16`` clamps to -32768 to 32767 LSB of s2.13. A left shift drops no bit,
 so there is no rounding. The derotated sample is rounded back to s2.13 and
-saturated by ``sat16`` as well, because a rotation can carry a component
-up to 1.41 times past the input range. A stream at RMS 0.25 or above (``x >= -2``) is left
-as it is, and one 24 dB below that (``x = -6``) is scaled by 16. The
+saturated by ``sat16`` as well, because a rotation can take a component to
+1.41 times the input range. A stream at RMS 0.25 or above (``x >= -2``) is
+left as it is, and one 24 dB below that (``x = -6``) is scaled by 16. The
 section-B window and every symbol window of the frame use the same ``g``,
 and a BUILD window is never scaled. After scaling a stream's RMS lies
 between about 0.2 and 0.5, depending on the prefix and on where its level
