@@ -85,11 +85,11 @@ final tree is the one this README ships with.
 
 | Figure | Target | Measured | Command |
 |---|---|---|---|
-| RMS start error against the model, SUI-3, 10 dB | within 1 sample, 2,000 frames on each of 4 streams | design 0.774 and model 0.774 samples over the 7,980 of 8,000 frames both found (2,000 on each of 4 streams), on the tree before the far-path scan, the new carrier-offset rule and the search while tracking (commit 0f98e0d) | `dv/tb/targets.sh target_sui3 0 39 2` |
-| Starts inside the ISI-free window, SUI-3, 10 dB | at least 99% | 99.79%, design and model alike, same run and tree | `dv/tb/targets.sh target_sui3 0 39 2` |
-| The same on the final tree, with the far-path scan on | | design 0.542 and model 0.542 samples RMS, 100.00% ISI-free, `far` set in none of 400 frames (parts 0 and 1, 100 frames on each of 4 streams) | `dv/tb/targets.sh target_sui3 0 1 2` |
+| RMS start error against the model, SUI-3, 10 dB | within 1 sample, 2,000 frames on each of 4 streams | design 2.044 and model 2.044 samples over the 7,980 of 8,000 frames both found, the same on every frame. One frame with `far` set on a sidelobe lies 169 samples early, and without it the RMS is 0.774 | `dv/tb/targets.sh target_sui3 0 39 4` on commit 19ca627 |
+| Starts inside the ISI-free window, SUI-3, 10 dB | at least 99% | 99.77%, design and model alike, same run | `dv/tb/targets.sh target_sui3 0 39 4` |
+| The same, mobile SUI-3 at 277.8 Hz, 10 dB | | design and model alike: 7,974 of 8,000 frames found, RMS start error 2.287 samples (one frame with a false `far` 192 samples early, 0.778 without it), 99.69% ISI-free | `dv/tb/targets.sh target_mobile 0 39 4` on commit 19ca627 |
 | Decision latency under 32-stream load | one constant, no variation | every FRAME of the no-drop run (6,400) and of `aligned32`, `load32` and `aligned32_far` at exactly 26,400 cycles | `dv/tb/targets.sh target_nodrop 0 9 3`, `make -C dv/tb test TESTS="aligned32 load32 aligned32_far"` |
-| Residual CFO, SUI-3, 10 dB | at most 2% of the spacing | final tree: RMS 0.440%, worst 1.78% over 400 frames (`target_sui3 0 1 2`), and on tree 0f98e0d over 7,980 frames: RMS 0.442%, worst 3.16% | `dv/tb/targets.sh target_sui3 0 1 2` and `target_sui3 0 39 2` |
+| Residual CFO, 10 dB | at most 2% of the spacing | SUI-3: RMS 0.429%, 99.9th percentile 2.11%, worst 3.04% over 7,980 frames. Mobile SUI-3: RMS 0.508%, 99.9th percentile 2.24%, worst 3.05% over 7,974 frames. Design and model alike. Missed per frame (known issues) | the two runs above |
 | Equalized-carrier error by level, SUI-1, 30 dB | within 64 LSB RMS and 256 LSB peak | worst record RMS and peak at 0, -9, -18, -27, -36, -45, -54 and -63 dB: 12.6/50, 10.0/34, 11.4/59, 9.1/37, 12.0/38, 15.8/115, 10.8/38 and 9.3/39 LSB. Frames were found at every level, so the sweep did not reach a level where detection stops | `make -C dv/tb test TESTS=level_sweep` |
 | Dropped samples, 32 streams at 11 Msps | none over 200 frames each | none: 32 streams at 11 Msps, 200 frames each (1,056-sample frames of preamble, FCH and one symbol at a 1/32 prefix, gaps of 700 to 763 samples), 6,400 of 6,400 frames found and matched | `dv/tb/targets.sh target_nodrop 0 9 3` |
 | Tests | all pass | 80 passed, 0 failed, with `random32` reported as the one known failure | `make test` |
@@ -99,7 +99,7 @@ final tree is the one this README ships with.
 | Clock at the ASAP7 slow corner, after synthesis | 425 MHz (2,353 ps), no negative slack | the full design was not synthesized again. The fine-timing engine alone, on the tree with registered metric read addresses and before the far-path scan, has a worst setup slack of -317.5 ps on 16 endpoints (was -433.8 ps) and a worst hold slack of +67.2 ps, with 420,333 cells and 77,222 um2 | the flow's `synth` step with `DESIGN_NAME=fmg_fine_timing` from `syn/config.mk`, timed by `syn/synth_timing.tcl` |
 | Layout, `fmg_ingress` at 32 streams | every net routed, no DRC, no negative slack | 2,065 cells, routed with 0 DRC violations, worst setup slack +1,313 ps, worst hold slack +0.8 ps (worst over the slow and fast corners) | `make pnr PNR_TOP=fmg_ingress PNR_PARAMS="NUM_STREAMS 32" PNR_VARIANT=pnr_ingress_s32` |
 | Simulation speed | | 10,000 to 19,000 cycles/s a run with five runs side by side on a loaded 8-core machine | `make -C dv/tb test` (`build/tb/results.txt`) |
-| Target run time | | `target_sui3` 40 parts (8,000 frames) in 129 minutes with 2 jobs, and `target_nodrop` 10 parts in 13 minutes with 3 jobs, on the shared 8-core machine | `dv/tb/targets.sh` |
+| Target run time | | `target_sui3` and `target_mobile`, 40 parts (8,000 frames) each, side by side with 4 jobs each, in about 100 minutes, and `target_nodrop` 10 parts in 13 minutes with 3 jobs, on the shared 8-core machine | `dv/tb/targets.sh` |
 | CI time | half an hour | about 45 minutes on this 8-core machine with a layout running beside it: lint, elab and test 15, coverage 8, formal 2 and mutants 20 | `.ci/run` |
 
 ## Known issues
