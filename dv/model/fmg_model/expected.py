@@ -24,6 +24,15 @@ def symbol_frac_field(delta):
     return int(np.clip(round_half_up(128 * delta), -128, 127))
 
 
+def ambiguity_field(symbol):
+    """0 compared, 1 ambiguous, 2 optional, 3 ambiguous and its window time not defined."""
+    if symbol.optional:
+        return 2
+    if symbol.window_free:
+        return 3
+    return int(symbol.ambiguous)
+
+
 def quality_field(decision):
     """far, late, low and metric as bits 7, 6, 5 and 4:0; the model never sets late."""
     return (decision.far << 7) | (decision.low << 5) | decision.metric_field
@@ -71,7 +80,7 @@ def stream_records(tid, result, times, arrival_cycles):
                     "cfo": cfo,
                     "phase": phase_field(symbol.phase) * np.pi / 32768,
                     "frame": frame.frame_count,
-                    "ambiguous": 2 if symbol.optional else int(symbol.ambiguous),
+                    "ambiguous": ambiguity_field(symbol),
                 }
             )
             re, im = carrier_field(symbol.values)

@@ -24,6 +24,8 @@ REL_MAX = 65535
 PILOT_PAIRS = (13, 38, 63, 88)
 PILOT_PAIR_SPAN = 101
 SIGN_MARGIN = 2.0**-4
+SLIP_MARGIN = 2.0**-5
+PAIR_WRAP_MARGIN = SLIP_MARGIN * 2 * np.pi * PILOT_PAIR_SPAN / FFT_SIZE
 PILOT_REL_MIN = 2
 LOW_MARGIN = 2.0**-10
 ALTERNATES_MAX = 16
@@ -206,7 +208,7 @@ def sign_choices(signs, margins):
 
 
 def track_signs(pilots, previous_phase, alternates):
-    """The model's pilot signs, and the phases that other sign sets the block may reach would give.
+    """The model's pilot signs, and the other sign sets the block may reach.
 
     Other sets come from pilots near the decision axis and from the phases
     the previous symbol could have taken instead.
@@ -221,7 +223,35 @@ def track_signs(pilots, previous_phase, alternates):
     for choice in others:
         if choice != signs and choice not in unique:
             unique.append(choice)
-    return signs, [common_phase(pilots, choice) for choice in unique[:ALTERNATES_MAX]]
+    return signs, unique[:ALTERNATES_MAX]
+
+
+def pair_angle(pilots, signs):
+    return float(np.angle(sum(signs[p] * pilots[p] * np.conj(signs[-p] * pilots[-p]) for p in PILOT_PAIRS)))
+
+
+def slip_call(delta):
+    if delta > 0.5:
+        return -1
+    if delta < -0.5:
+        return 1
+    return 0
+
+
+def slip_spread(pilots, signs, others):
+    """Samples by which the block's later windows may lie from the model's, from this window's slip.
+
+    The block may call another slip at the slip threshold, next to the pair
+    angle's wrap, and under any sign set it may reach instead.
+    """
+    angle = pair_angle(pilots, signs)
+    if np.pi - abs(angle) <= PAIR_WRAP_MARGIN:
+        return 2
+    calls = set()
+    for choice in [signs] + others:
+        delta = pair_angle(pilots, choice) * FFT_SIZE / (2 * np.pi * PILOT_PAIR_SPAN)
+        calls |= {slip_call(delta - SLIP_MARGIN), slip_call(delta + SLIP_MARGIN)}
+    return max(calls) - min(calls)
 
 
 def parabola(c_minus, c_zero, c_plus):
@@ -268,6 +298,7 @@ class SymbolResult:
     rel: np.ndarray
     ambiguous: bool = False
     optional: bool = False
+    window_free: bool = False
 
 
 @dataclass
@@ -654,6 +685,7 @@ class StreamModel:
         settled = 0
         previous_phase = 0.0
         alternates = []
+        spread = 0
         weak_pilot = bool(np.any(rel[bin_of(np.array(PILOTS))] < PILOT_REL_MIN))
         last_end = section_b_window + FFT_SIZE - 1
         for symbol in range(cfg.symbols):
@@ -666,8 +698,11 @@ class StreamModel:
                 return None
             values = self.window_values(start, field_value)
             raw_pilots = {p: values[bin_of(p)] / estimate[bin_of(p)] for p in PILOTS}
-            signs, alternates = track_signs(raw_pilots, previous_phase, alternates)
-            ambiguous = weak_pilot or bool(alternates)
+            signs, others = track_signs(raw_pilots, previous_phase, alternates)
+            alternates = [common_phase(raw_pilots, choice) for choice in others]
+            near_wrap = np.pi - abs(pair_angle(raw_pilots, signs)) <= PAIR_WRAP_MARGIN
+            window_free = spread > 1
+            ambiguous = weak_pilot or bool(others) or near_wrap or window_free
 
             pilots = {p: signs[p] * raw_pilots[p] for p in PILOTS}
             phase = common_phase(raw_pilots, signs)
@@ -685,11 +720,18 @@ class StreamModel:
                     values=equalized,
                     rel=rel[bin_of(USED)],
                     ambiguous=ambiguous,
+                    window_free=window_free,
                 )
             )
             frame.windows.append(start)
             last_end = start + FFT_SIZE - 1
             previous_phase = phase
+            # A slip the block may call otherwise moves every later window. One
+            # sample is within the window tolerance, two or more are not.
+            reaches_later = symbol + self.slip_lag < cfg.symbols
+            if reaches_later and (symbol >= settled or spread):
+                spread += 2 if weak_pilot else slip_spread(raw_pilots, signs, others)
+
             # A window read before the previous slip took effect calls none
             if symbol >= settled and abs(delta) > 0.5:
                 pending.append((symbol + self.slip_lag, -1 if delta > 0 else 1))

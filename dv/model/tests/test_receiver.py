@@ -176,6 +176,36 @@ def test_two_close_pilots_give_three_other_sign_sets():
     assert signs not in choices
 
 
+def pilots_with_pair_angle(angle):
+    return {p: np.exp(1j * np.sign(p) * angle / 2) for p in rx.PILOTS}
+
+
+def delta_angle(delta):
+    return delta * 2 * np.pi * rx.PILOT_PAIR_SPAN / FFT_SIZE
+
+
+@pytest.mark.parametrize(
+    "delta, spread",
+    [(0.0, 0), (0.45, 0), (0.49, 1), (0.51, 1), (0.6, 0), (-0.52, 1), (1.25, 2)],
+)
+def test_slip_spread_at_threshold_and_wrap(delta, spread):
+    pilots = pilots_with_pair_angle(delta_angle(delta))
+    signs = {p: 1.0 for p in rx.PILOTS}
+    assert rx.slip_spread(pilots, signs, []) == spread
+
+
+def test_slip_spread_under_another_sign_set():
+    # Flipping the +88 pilot turns its pair by pi, which lifts delta from 0.27 to 0.52
+    pilots = pilots_with_pair_angle(1.0)
+    pilots[88] = np.exp(-0.4j)
+    pilots[-88] = np.exp(0.4j)
+    signs = {p: 1.0 for p in rx.PILOTS}
+    other = dict(signs)
+    other[88] = -1.0
+    assert rx.slip_spread(pilots, signs, []) == 0
+    assert rx.slip_spread(pilots, signs, [other]) >= 1
+
+
 def test_ambiguity_in_faded_frames(table, reference):
     # SUI-3 at 10 dB fades a pilot below the noise now and then
     spec = st.StreamSpec(tid=0, frames=12, data_symbols=3, sui=3, snr_db=10.0, gap=900, seed=1004)
@@ -186,8 +216,11 @@ def test_ambiguity_in_faded_frames(table, reference):
     flagged = 0
     for frame in result.frames:
         weak = bool(np.any(frame.symbols[0].rel[pilot_positions] < rx.PILOT_REL_MIN))
-        for symbol in frame.symbols:
+        for position, symbol in enumerate(frame.symbols):
             if weak:
+                assert symbol.ambiguous
+                assert symbol.window_free == (position > 0)
+            if symbol.window_free:
                 assert symbol.ambiguous
             flagged += symbol.ambiguous
         decision = frame.decision
