@@ -651,6 +651,9 @@ module fmg_tb_scoreboard
         check_carriers(stream, i, y, symbol_tag);
       end else if (abs_diff(window, model_window) <= 1 + abs_diff(start_shift, 0)) begin
         symbols_other_window++;
+      end else if (y.ambiguous == 3) begin
+        // An earlier slip of the frame was called on an ambiguous delta, so any window may follow
+        symbols_other_window++;
       end else begin
         error($sformatf("%s: window at sample %0d, model %0d", symbol_tag, window, model_window));
       end
