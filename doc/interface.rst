@@ -792,6 +792,8 @@ FRAME ``frac``                  within 4 LSB
 FRAME ``far``                   equal, same ``F``
 FRAME ``metric``                within 1, same ``F``
 FRAME ``low``                   equal, same ``F``, unless ambiguous (below)
+SYMBOL window time              within 1 sample of the model's plus the difference of the FRAME
+                                start indices, unless the window time is ambiguous (below)
 SYMBOL ``phase``                within 64 LSB when both use the same window, unless ambiguous
 SYMBOL ``frac``                 within 4 LSB when both use the same window, unless ambiguous
 equalized subcarrier            within 64 LSB RMS over a record and 256 LSB peak, same window,
@@ -806,12 +808,13 @@ Ambiguous records
 Some outputs hang on a decision that the model makes with less margin than
 the rounding differences between the block and the model. The model marks
 such a record as ambiguous, and it is then checked only for what stays
-defined. An ambiguous SYMBOL record must still come with the right window
-time, symbol number and frame count, in its place among the stream's
-records. Its phase, ``frac`` and subcarriers are not compared. An ambiguous
+defined. An ambiguous SYMBOL record must still come with the right symbol
+number and frame count, in its place among the stream's records, and with
+the right window time unless that is ambiguous too (below). Its phase,
+``frac`` and subcarriers are not compared. An ambiguous
 ``low`` bit is not compared, and the rest of its FRAME is.
 
-A SYMBOL record is ambiguous in three cases.
+A SYMBOL record is ambiguous in these cases.
 
 * A pilot of its frame has a model reliability field below 2 (a value of
   1/16 or less), so its channel lies about 10 dB or more under the noise. Its
@@ -827,6 +830,33 @@ A SYMBOL record is ambiguous in three cases.
   it could have taken (its close pilots flipped) gives a ``phi_prev`` under
   which a pilot of this symbol is decided differently or within the same
   margin.
+* The pair angle (the argument of ``angle`` in ``delta``) lies within
+  0.0775 rad of +/-pi, where ``delta`` jumps between about +1.27 and -1.27
+  sample. The margin is the ``frac`` bound of 4 LSB turned into pair angle
+  (``2^-5 * 2 pi 101 / 256``).
+* Its window time is ambiguous.
+
+Window times follow the slips, so a slip that the block may call
+differently from the model moves every later window of the frame. The
+model finds, for each window that may call a slip reaching a later window
+of the frame, the set of slips the block may call from it and counts their
+spread in samples. A window adds
+
+* 2 in a frame with a weak pilot (the first case above),
+* 2 when its pair angle lies next to the wrap,
+* otherwise the spread of the slips called from ``delta`` and from the
+  ``delta`` of every other sign set the record could have taken, each moved
+  by +/-2^-5 sample (the ``frac`` bound). A ``delta`` of 0.49 gives 1
+  because the block may slip or not, and two sign sets with ``delta``
+  0.6 and -0.6 give 2.
+
+The window time of a SYMBOL record is ambiguous once the windows before it
+in the frame add up to 2 or more, because the block and the model can then
+be two or more samples apart. A total of 1 stays within the one-sample
+tolerance on the window time. Only the window's order, symbol number and
+frame count are then checked. For example, a frame with a pilot at
+reliability field 1 leaves the window time of its first SYMBOL record
+defined, and of every later one ambiguous.
 
 A SYMBOL record of a frame that a later decision replaced is optional when
 the model finds its window not started by that decision (the FRAME has not
