@@ -88,7 +88,10 @@ control_count=$(((count + 1) / 2))
 datapath_count=$((count - control_count))
 {
   grep -P '\tcontrol\t' "$work/free" | seeded_shuf "$seed" "$control_count"
-  grep -P '\tdatapath\t' "$work/free" | seeded_shuf "$((seed + 1))" "$datapath_count"
+  # shuf -n 0 closes the pipe at once, which pipefail would take as an error
+  if ((datapath_count > 0)); then
+    grep -P '\tdatapath\t' "$work/free" | seeded_shuf "$((seed + 1))" "$datapath_count"
+  fi
 } >"$work/drawn"
 
 if [[ ! -f "$table" ]]; then
