@@ -795,6 +795,10 @@ whose channel power is below the noise (model reliability under 1.0) is
 checked for its reliability only. Its value is ``Y / H`` with ``H`` close to
 zero, so the smallest rounding difference in ``H`` moves it by any amount,
 often into saturation, and it carries no information for the demapper.
+The same holds for a carrier whose ``|H(k)|^2`` is under 1/128 (-21 dB) of
+the mean of ``|H|^2`` over the frame's 200 used carriers, because the FFT's
+permitted error is then a few percent of ``H`` and moves an outer
+constellation point by hundreds of LSB.
 
 =============================== =====================================================================
 Output                          Bound
@@ -812,7 +816,8 @@ FRAME ``low``                   equal, same ``F``, unless ambiguous (below)
 SYMBOL ``phase``                within 64 LSB when both use the same window, unless ambiguous
 SYMBOL ``frac``                 within 4 LSB when both use the same window, unless ambiguous
 equalized subcarrier            within 64 LSB RMS over a record and 256 LSB peak, same window,
-                                over the carriers whose model reliability is at least 1.0,
+                                over the carriers whose model reliability is at least 1.0 and
+                                whose ``|H(k)|^2`` is at least 1/128 of the frame's mean,
                                 unless the record is ambiguous
 reliability                     within 1/8 of the model's value or 2 LSB
 =============================== =====================================================================

@@ -64,6 +64,8 @@ package fmg_tb_pkg;
   localparam real REL_LSB_BOUND = 2.0;
   // Carriers whose model reliability is below 1.0 (16 in Q12.4) are not bounded in value
   localparam real RELIABILITY_VALUE_MIN = 16.0;
+  // Nor are those whose |H|^2 is under 1/128 of the frame's mean over the used carriers
+  localparam real POWER_VALUE_MIN = 1.0 / 128.0;
 
   // A header leaves on its release cycle when tready was high this long before it
   localparam int unsigned HEADER_DRAIN = NUM_SLOTS + 1;

@@ -43,6 +43,7 @@ module fmg_tb_scoreboard
     int  re;
     int  im;
     real rel;
+    real power;
   } exp_carrier_t;
 
   // Cycles in which a stream may lose a frame (reset, restart)
@@ -154,6 +155,7 @@ module fmg_tb_scoreboard
     real re;
     real im;
     real rel;
+    real power;
     int lines = 0;
 
     fd = $fopen(path, "r");
@@ -232,15 +234,17 @@ module fmg_tb_scoreboard
         exp_frames[tid][$].num_symbols++;
       end else if (kind == "SC") begin
         automatic exp_carrier_t c;
-        code = $sscanf(line, "SC %d %d %d %e %e %e", tid, number, k, re, im, rel);
-        if (code != 6 || tid >= NUM_SLOTS || exp_symbols[tid].size() == 0) begin
+        power = 1.0;
+        code  = $sscanf(line, "SC %d %d %d %e %e %e %e", tid, number, k, re, im, rel, power);
+        if (code < 6 || tid >= NUM_SLOTS || exp_symbols[tid].size() == 0) begin
           error($sformatf("bad SC line in %s: %s", path, line));
           continue;
         end
-        c.k   = k;
-        c.re  = real_to_lsb(re, 8192.0);
-        c.im  = real_to_lsb(im, 8192.0);
+        c.k = k;
+        c.re = real_to_lsb(re, 8192.0);
+        c.im = real_to_lsb(im, 8192.0);
         c.rel = rel * 16.0;
+        c.power = power;
         exp_carriers[tid].push_back(c);
         exp_symbols[tid][$].num_carriers++;
       end else begin
@@ -406,8 +410,8 @@ module fmg_tb_scoreboard
               ));
       if (c.reserved != '0)
         error($sformatf("%s: subcarrier %0d reserved bits %h", tag, expected_k, int'(c.reserved)));
-      // Values are bounded only where the channel is above the noise
-      if (e.rel >= RELIABILITY_VALUE_MIN) begin
+      // Values are bounded only where the channel is above the noise and the power floor
+      if (e.rel >= RELIABILITY_VALUE_MIN && e.power >= POWER_VALUE_MIN) begin
         counted++;
         sum_squares += error_re * error_re + error_im * error_im;
         if (error_re * error_re + error_im * error_im > worst_error) begin
@@ -439,8 +443,9 @@ module fmg_tb_scoreboard
         automatic data_beat_t   beat = data_beat_t'(out_data[stream][base+n/2]);
         automatic carrier_out_t c = (n % 2 == 0) ? beat.lower : beat.upper;
         automatic exp_carrier_t e = exp_carriers[stream][y.first_carrier+n];
-        $display("CARRIER %s k %0d got %0d %0d rel %0d model %0d %0d rel %0.1f", tag, e.k,
-                 int'(c.value.re), int'(c.value.im), int'(c.reliability), e.re, e.im, e.rel);
+        $display("CARRIER %s k %0d got %0d %0d rel %0d model %0d %0d rel %0.1f power %0.4f", tag,
+                 e.k, int'(c.value.re), int'(c.value.im), int'(c.reliability), e.re, e.im, e.rel,
+                 e.power);
       end
     if (rms > CARRIER_RMS_BOUND || peak > CARRIER_PEAK_BOUND) begin
       automatic data_beat_t   beat = data_beat_t'(out_data[stream][base+worst/2]);

@@ -64,7 +64,7 @@ RECORD_FIELDS = {
         "release", "peak_margin", "arrival_margin", "settled", "ambiguous",
     ),
     "SYMBOL": ("tid", "symbol", "start_time", "start_index", "frac", "cfo", "phase", "frame", "ambiguous"),
-    "SC": ("tid", "symbol", "k", "re", "im", "rel"),
+    "SC": ("tid", "symbol", "k", "re", "im", "rel", "power"),
 }
 
 
@@ -91,6 +91,8 @@ def read_records(path):
         for line in handle:
             parts = line.split()
             record = {"kind": parts[0]}
+            if parts[0] == "SC":
+                record["power"] = 1.0
             for name, text in zip(RECORD_FIELDS[parts[0]], parts[1:]):
                 if name == "start_time":
                     record[name] = int(text, 16)

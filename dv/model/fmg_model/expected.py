@@ -86,6 +86,7 @@ def stream_records(tid, result, times, arrival_cycles):
                         "re": re[position] / ONE,
                         "im": im[position] / ONE,
                         "rel": rel[position] / 16,
+                        "power": float(symbol.power[position]),
                     }
                 )
     return records

@@ -265,6 +265,7 @@ class SymbolResult:
     phase: float
     delta: float
     values: np.ndarray
+    power: np.ndarray
     rel: np.ndarray
     ambiguous: bool = False
     optional: bool = False
@@ -647,6 +648,11 @@ class StreamModel:
         else:
             rel = np.full(FFT_SIZE, float(REL_MAX))
 
+        # channel power against the frame's mean over the used carriers
+        used_power = np.abs(estimate[bin_of(USED)]) ** 2
+        mean_power = float(np.mean(used_power))
+        power = used_power / mean_power if mean_power > 0 else np.zeros(len(USED))
+
         # symbols, with pilot tracking and slips
         period = FFT_SIZE + cp
         shift = 0
@@ -683,6 +689,7 @@ class StreamModel:
                     phase=phase,
                     delta=delta,
                     values=equalized,
+                    power=power,
                     rel=rel[bin_of(USED)],
                     ambiguous=ambiguous,
                 )
