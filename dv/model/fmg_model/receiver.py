@@ -28,6 +28,8 @@ PILOT_REL_MIN = 2
 LOW_MARGIN = 2.0**-10
 ALTERNATES_MAX = 16
 CP_BY_SEL = (64, 32, 16, 8)
+GAIN_SHIFT_MAX = 10
+QUOTIENT_MAX = 8 - 2.0**-14
 
 
 @dataclass
@@ -79,6 +81,18 @@ class StreamConfig:
 
 def round_half_up(value):
     return int(np.floor(value + 0.5))
+
+
+def clamp_components(values, low, high):
+    return np.clip(values.real, low, high) + 1j * np.clip(values.imag, low, high)
+
+
+def sat8(values):
+    return clamp_components(values, -QUOTIENT_MAX, QUOTIENT_MAX)
+
+
+def gain_shift(exponent):
+    return min(GAIN_SHIFT_MAX, max(0, -2 - exponent))
 
 
 def keep_bits(codes, sample_w):
@@ -615,21 +629,27 @@ class StreamModel:
         decision.metric_field = int(min(31, np.floor(32 * peak_metric)))
         return decision
 
-    def window_values(self, start, field_value):
-        raw = self.samples[start : start + FFT_SIZE]
-        return np.fft.fft(derotate(raw, start, field_value)) / 16
+    def window_values(self, start, field_value, gain):
+        # The window gain is left out, so its sat16 becomes a clamp at 2^-gain of
+        # full scale, both before and after the derotation.
+        low = -32768 * 2.0**-gain / ONE
+        high = 32767 * 2.0**-gain / ONE
+        raw = clamp_components(self.samples[start : start + FFT_SIZE], low, high)
+        turned = clamp_components(derotate(raw, start, field_value), low, high)
+        return np.fft.fft(turned) / 16
 
     def demodulate(self, decision, frame_count):
         cfg = self.cfg
         cp = cfg.cp
         field_value = decision.cfo_field
+        gain = gain_shift(decision.exponent)
         body = decision.near_body
         section_b_window = body - cfg.backoff
         frame = FrameResult(decision=decision, frame_count=frame_count, section_b_window=section_b_window)
 
         # channel estimate from section B
         table = self.reference.table
-        received = self.window_values(section_b_window, field_value)
+        received = self.window_values(section_b_window, field_value, gain)
         estimate = np.zeros(FFT_SIZE, dtype=complex)
         for k in USED:
             if k % 2 == 0:
@@ -670,8 +690,8 @@ class StreamModel:
             start = body - cfg.backoff + (symbol + 1) * period + shift
             if start + FFT_SIZE > self.count:
                 return None
-            values = self.window_values(start, field_value)
-            raw_pilots = {p: values[bin_of(p)] / estimate[bin_of(p)] for p in PILOTS}
+            values = self.window_values(start, field_value, gain)
+            raw_pilots = {p: sat8(values[bin_of(p)] / estimate[bin_of(p)]) for p in PILOTS}
             signs, alternates = track_signs(raw_pilots, previous_phase, alternates)
             ambiguous = weak_pilot or bool(alternates)
 
@@ -681,7 +701,7 @@ class StreamModel:
             delta = float(np.angle(pair_sum)) * FFT_SIZE / (2 * np.pi * PILOT_PAIR_SPAN)
             k = USED.astype(float)
             correction = np.exp(-1j * (phase + 2 * np.pi * k * delta / FFT_SIZE))
-            equalized = values[bin_of(USED)] / estimate[bin_of(USED)] * correction
+            equalized = sat8(values[bin_of(USED)] / estimate[bin_of(USED)]) * correction
             frame.symbols.append(
                 SymbolResult(
                     symbol=symbol,

@@ -2,7 +2,9 @@ import numpy as np
 import pytest
 
 from fmg_model import casefile, expected, frames, receiver as rx, stream as st
-from fmg_model.params import RATE_7MHZ, USED
+from fmg_model.params import FFT_SIZE, RATE_7MHZ, USED
+
+QUOTIENT_MAX = 8 - 2.0**-14
 
 
 @pytest.fixture(scope="module")
@@ -13,6 +15,48 @@ def table():
 @pytest.fixture(scope="module")
 def reference(table):
     return rx.Reference(rx.table_codes_from(frames.section_b_freq(table)))
+
+
+def constant_model(re_code, im_code, reference):
+    codes = np.tile(np.array([[re_code, im_code]], dtype=np.int64), (FFT_SIZE, 1))
+    return rx.StreamModel(codes, rx.StreamConfig(), reference, RATE_7MHZ)
+
+
+def test_sat8_clamps_each_component_on_its_own():
+    # a pilot at -12 + 0.5j keeps its imaginary part
+    assert rx.sat8(np.array([-12 + 0.5j]))[0] == -QUOTIENT_MAX + 0.5j
+    assert rx.sat8(np.array([9 - 20j]))[0] == QUOTIENT_MAX - QUOTIENT_MAX * 1j
+    assert rx.sat8(np.array([7.5 - 7.9j]))[0] == 7.5 - 7.9j
+
+
+@pytest.mark.parametrize("exponent,gain", [(2, 0), (-2, 0), (-3, 1), (-6, 4), (-12, 10)])
+def test_gain_follows_the_level_exponent(exponent, gain):
+    assert rx.gain_shift(exponent) == gain
+
+
+def test_window_clamp_before_derotation(reference):
+    # 2 + 2j is full scale after a gain of 2, so each component stops at 32767 / 4 LSB
+    model = constant_model(16384, 16384, reference)
+    limit = 32767 / 4 / rx.ONE
+    unscaled = model.window_values(0, 0, 0)
+    scaled = model.window_values(0, 0, 2)
+    assert unscaled[0] == pytest.approx(16 * (2 + 2j))
+    assert scaled[0] == pytest.approx(16 * limit * (1 + 1j))
+    assert np.max(np.abs(scaled[1:])) < 1e-9
+
+
+def test_window_clamp_after_derotation(reference):
+    # 1.5 + 1.5j fits a gain of 1, but turned by 45 degrees its real part reaches 2.12
+    model = constant_model(12288, 12288, reference)
+    limit = 32767 / 2 / rx.ONE
+    eighth_turn = 1 << 18
+    turned = np.fft.ifft(model.window_values(0, eighth_turn, 1) * 16)
+    assert np.max(turned.real) == pytest.approx(limit)
+    assert np.min(turned.real) == pytest.approx(-2.0)
+    assert np.min(turned.imag) == pytest.approx(-2.0)
+    assert turned[1] == pytest.approx(limit + 0j, abs=1e-9)
+    assert turned[5] == pytest.approx(-2.0 + 0j, abs=1e-9)
+    assert turned[0] == pytest.approx(1.5 + 1.5j)
 
 
 def test_carrier_power_against_the_frame_mean(table, reference):
