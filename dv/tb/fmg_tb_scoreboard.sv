@@ -234,9 +234,11 @@ module fmg_tb_scoreboard
         exp_frames[tid][$].num_symbols++;
       end else if (kind == "SC") begin
         automatic exp_carrier_t c;
-        power = 1.0;
-        code  = $sscanf(line, "SC %d %d %d %e %e %e %e", tid, number, k, re, im, rel, power);
-        if (code < 6 || tid >= NUM_SLOTS || exp_symbols[tid].size() == 0) begin
+        code = $sscanf(line, "SC %d %d %d %e %e %e", tid, number, k, re, im, rel);
+        // Verilator returns -1, not 6, when a six-field line meets the seven-field format
+        if ($sscanf(line, "SC %d %d %d %e %e %e %e", tid, number, k, re, im, rel, power) != 7)
+          power = 1.0;
+        if (code != 6 || tid >= NUM_SLOTS || exp_symbols[tid].size() == 0) begin
           error($sformatf("bad SC line in %s: %s", path, line));
           continue;
         end
