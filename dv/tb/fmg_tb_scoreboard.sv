@@ -235,7 +235,7 @@ module fmg_tb_scoreboard
       end else if (kind == "SC") begin
         automatic exp_carrier_t c;
         code = $sscanf(line, "SC %d %d %d %e %e %e", tid, number, k, re, im, rel);
-        // Verilator returns -1, not 6, when a six-field line meets the seven-field format
+        // A six-field line scanned for seven fields gives -1 here, not 6
         if ($sscanf(line, "SC %d %d %d %e %e %e %e", tid, number, k, re, im, rel, power) != 7)
           power = 1.0;
         if (code != 6 || tid >= NUM_SLOTS || exp_symbols[tid].size() == 0) begin
