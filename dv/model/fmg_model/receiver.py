@@ -30,6 +30,8 @@ PILOT_REL_MIN = 2
 LOW_MARGIN = 2.0**-10
 ALTERNATES_MAX = 16
 CP_BY_SEL = (64, 32, 16, 8)
+GAIN_SHIFT_MAX = 10
+QUOTIENT_MAX = 8 - 2.0**-14
 
 
 @dataclass
@@ -81,6 +83,18 @@ class StreamConfig:
 
 def round_half_up(value):
     return int(np.floor(value + 0.5))
+
+
+def clamp_components(values, low, high):
+    return np.clip(values.real, low, high) + 1j * np.clip(values.imag, low, high)
+
+
+def sat8(values):
+    return clamp_components(values, -QUOTIENT_MAX, QUOTIENT_MAX)
+
+
+def gain_shift(exponent):
+    return min(GAIN_SHIFT_MAX, max(0, -2 - exponent))
 
 
 def keep_bits(codes, sample_w):
@@ -295,6 +309,7 @@ class SymbolResult:
     phase: float
     delta: float
     values: np.ndarray
+    power: np.ndarray
     rel: np.ndarray
     ambiguous: bool = False
     optional: bool = False
@@ -645,21 +660,27 @@ class StreamModel:
         decision.metric_field = int(min(31, np.floor(32 * peak_metric)))
         return decision
 
-    def window_values(self, start, field_value):
-        raw = self.samples[start : start + FFT_SIZE]
-        return np.fft.fft(derotate(raw, start, field_value)) / 16
+    def window_values(self, start, field_value, gain):
+        # The window gain is left out, so its sat16 becomes a clamp at 2^-gain of
+        # full scale, both before and after the derotation.
+        low = -32768 * 2.0**-gain / ONE
+        high = 32767 * 2.0**-gain / ONE
+        raw = clamp_components(self.samples[start : start + FFT_SIZE], low, high)
+        turned = clamp_components(derotate(raw, start, field_value), low, high)
+        return np.fft.fft(turned) / 16
 
     def demodulate(self, decision, frame_count):
         cfg = self.cfg
         cp = cfg.cp
         field_value = decision.cfo_field
+        gain = gain_shift(decision.exponent)
         body = decision.near_body
         section_b_window = body - cfg.backoff
         frame = FrameResult(decision=decision, frame_count=frame_count, section_b_window=section_b_window)
 
         # channel estimate from section B
         table = self.reference.table
-        received = self.window_values(section_b_window, field_value)
+        received = self.window_values(section_b_window, field_value, gain)
         estimate = np.zeros(FFT_SIZE, dtype=complex)
         for k in USED:
             if k % 2 == 0:
@@ -677,6 +698,11 @@ class StreamModel:
             rel = np.minimum(REL_MAX, np.floor(16 * np.abs(estimate) ** 2 / noise + 0.5))
         else:
             rel = np.full(FFT_SIZE, float(REL_MAX))
+
+        # channel power against the frame's mean over the used carriers
+        used_power = np.abs(estimate[bin_of(USED)]) ** 2
+        mean_power = float(np.mean(used_power))
+        power = used_power / mean_power if mean_power > 0 else np.zeros(len(USED))
 
         # symbols, with pilot tracking and slips
         period = FFT_SIZE + cp
@@ -696,8 +722,8 @@ class StreamModel:
             start = body - cfg.backoff + (symbol + 1) * period + shift
             if start + FFT_SIZE > self.count:
                 return None
-            values = self.window_values(start, field_value)
-            raw_pilots = {p: values[bin_of(p)] / estimate[bin_of(p)] for p in PILOTS}
+            values = self.window_values(start, field_value, gain)
+            raw_pilots = {p: sat8(values[bin_of(p)] / estimate[bin_of(p)]) for p in PILOTS}
             signs, others = track_signs(raw_pilots, previous_phase, alternates)
             alternates = [common_phase(raw_pilots, choice) for choice in others]
             near_wrap = np.pi - abs(pair_angle(raw_pilots, signs)) <= PAIR_WRAP_MARGIN
@@ -710,7 +736,7 @@ class StreamModel:
             delta = float(np.angle(pair_sum)) * FFT_SIZE / (2 * np.pi * PILOT_PAIR_SPAN)
             k = USED.astype(float)
             correction = np.exp(-1j * (phase + 2 * np.pi * k * delta / FFT_SIZE))
-            equalized = values[bin_of(USED)] / estimate[bin_of(USED)] * correction
+            equalized = sat8(values[bin_of(USED)] / estimate[bin_of(USED)]) * correction
             frame.symbols.append(
                 SymbolResult(
                     symbol=symbol,
@@ -718,6 +744,7 @@ class StreamModel:
                     phase=phase,
                     delta=delta,
                     values=equalized,
+                    power=power,
                     rel=rel[bin_of(USED)],
                     ambiguous=ambiguous,
                     window_free=window_free,
