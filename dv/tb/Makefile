@@ -54,7 +54,10 @@ $(BUILD)/%/Vfmg_tb_top: $(SOURCES)
 	@$(VERILATOR) $(VFLAGS) $(PARAMS_$*) --Mdir $(BUILD)/$* -o Vfmg_tb_top $(SOURCES) \
 		> $(BUILD)/$*/build.log 2>&1 || (tail -20 $(BUILD)/$*/build.log; exit 1)
 
-$(BUILD)/cases/%.beats:
+# A case is made again whenever the model changes
+MODEL_SOURCES := $(ROOT)/dv/model/gen_cases.py $(wildcard $(ROOT)/dv/model/fmg_model/*.py)
+
+$(BUILD)/cases/%.beats: $(MODEL_SOURCES)
 	@mkdir -p $(BUILD)/cases
 	@$(PYTHON) $(ROOT)/dv/model/gen_cases.py --case $* --out $(BUILD)/cases \
 		> $(BUILD)/cases/$*.log 2>&1 || (tail -5 $(BUILD)/cases/$*.log; exit 1)
