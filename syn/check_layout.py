@@ -22,6 +22,36 @@ def section(report, title):
     return match.group(1) if match else None
 
 
+def worst_path(text):
+    """Start, end, corner and slack of the first path in a report_checks section."""
+    fields = {}
+    for key, pattern in (("start", r"^Startpoint: (\S+)"), ("end", r"^Endpoint: (\S+)"),
+                         ("corner", r"^Corner: (\S+)"), ("slack", r"^\s*(-?[\d.]+)\s+slack")):
+        match = re.search(pattern, text, re.M)
+        if not match:
+            return None
+        fields[key] = match.group(1)
+    return fields
+
+
+def run_minutes(logs):
+    """Sum of the elapsed times that the flow's steps print at their end."""
+    total = 0.0
+    try:
+        names = os.listdir(logs)
+    except OSError:
+        return None
+    for name in names:
+        if not name.endswith(".log"):
+            continue
+        for stamp in re.findall(r"Elapsed time: ([\d:.]+)", read(os.path.join(logs, name)) or ""):
+            seconds = 0.0
+            for part in stamp.split(":"):
+                seconds = seconds * 60 + float(part)
+            total += seconds
+    return total / 60
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("reports", help="the run's reports folder (reports/PLATFORM/DESIGN/VARIANT)")
@@ -85,6 +115,26 @@ def main(argv=None):
         value = values.get(key)
         check(f"{kind} slack metric", isinstance(value, (int, float)) and value >= 0,
               f"{key} {value}" if metrics else "no 6_report.json")
+
+    # Figures for the results table, not checked
+    synth_stat = read(os.path.join(args.reports, "synth_stat.txt")) or ""
+    counts = re.findall(r"^\s*(\d+)\s.*cells$", synth_stat, re.M)
+    if counts:
+        print(f"INFO: {counts[-1]} cells after synthesis")
+    if values:
+        print(f"INFO: {values.get('finish__design__instance__count__stdcell')} standard cells "
+              f"with tap and tie cells, "
+              f"{values.get('finish__design__instance__count__macros')} macros, "
+              f"area {values.get('finish__design__instance__area')} um2, "
+              f"utilization {values.get('finish__design__instance__utilization')}")
+    for kind, delay in (("setup", "max"), ("hold", "min")):
+        path = worst_path(section(finish or "", f"report_checks -path_delay {delay}") or "")
+        if path:
+            print(f"INFO: worst {kind} path at corner {path['corner']}, slack {path['slack']} ps, "
+                  f"from {path['start']} to {path['end']}")
+    minutes = run_minutes(args.logs)
+    if minutes:
+        print(f"INFO: {minutes:.0f} minutes in the flow's steps")
 
     print(f"layout check: {len(failures)} failed" + (f" ({', '.join(failures)})" if failures else ""))
     return 1 if failures else 0
