@@ -12,7 +12,9 @@ SYN_FULL_RESULTS := $(SYN_FULL)/results/asap7/fmg_ofdmrx/base
 SYN_FULL_REPORTS := $(SYN_FULL)/reports/asap7/fmg_ofdmrx/base
 
 # Layout build of one unit at reduced size, see the README. The flow takes
-# the parameters as a Tcl list of names and values.
+# the parameters as a Tcl list of names and values. A unit that is mostly
+# RAM macros needs CORE_UTILIZATION=20 on the command line, because the core
+# sized from its few cells at 40% is narrower than the macro.
 PNR_TOP ?= fmg_correlator
 PNR_PARAMS ?= NUM_STREAMS 8
 PNR_VARIANT ?= pnr_corr_s8
