@@ -305,3 +305,47 @@ so, and the README lists it among the known issues.
      - Model self-test (a stream moved by 1,280 samples keeps its metric)
        and ``dv/tb/targets.sh target_sui3 0 1 2``.
 
+   * - R7-1
+     - A pilot quotient clamped at the most negative code loses its sign
+       when the pilot tracker negates it, so the common phase turned by a
+       quarter turn and a wrong slip followed (mobile SUI-3 target part 0,
+       stream 1, frame 6: ``frac`` 126 against the model's -28).
+     - high
+     - The equalizer quotient saturates symmetrically at
+       ``+/-(8 - 2^-14)``, and the specification states that clamp, the
+       derotator's and the window gain's.
+     - Symbol unit test (a window 22 dB above its preamble) and
+       ``dv/tb/targets.sh target_mobile 0 0 1``.
+   * - R7-2
+     - The carrier bound applied to every carrier above the noise, but at
+       29 dB SNR a carrier 24 to 30 dB under the frame's mean channel power
+       carries the FFT's stated error of a few LSB as 2 to 4% of its ``H``
+       (``random32`` stream 15, up to 886 LSB against 256).
+     - medium
+     - Equalized values are bounded only where ``|H(k)|^2`` is at least
+       1/128 of the frame's mean over the used carriers. The model writes
+       that power on every SC line.
+     - ``random32`` (worst peak 140 LSB) and the model's equalization tests.
+   * - R7-3
+     - Slips called from an ambiguous ``delta`` (a weak pilot, another
+       sign set, or ``delta`` at the slip threshold or the pair angle's
+       wrap) moved later windows by 2 to 3 samples against the model, and
+       the window time was still compared.
+     - medium
+     - The model counts the possible slip spread, and a window time is not
+       compared once it reaches 2 (``ambiguous = 3``).
+     - Model self-tests and ``dv/tb/targets.sh target_sui3 6 6 1``,
+       ``target_sui3 9 9 1`` and ``target_mobile 3 3 1``.
+   * - R7-4
+     - The worst single-frame residual CFO is about 3% of the spacing in
+       SUI-3 and mobile SUI-3 at 10 dB, against 2%.
+     - medium
+     - No fix. Sums at ``d_pk``, a lag-192 sum over section A and a lag-128
+       refinement inside the fine-timing job were evaluated on about 10,000
+       model frames of each case, by a script that is not kept, and none
+       gains more than 0.2%. The worst
+       frames lie at 2 to 8 dB effective SNR with the first peak in place,
+       and mobile fading alone gives 1.98% with no noise. Only an estimate
+       of section A against section B on the known table gains, and that
+       is a new datapath.
+     - ``dv/tb/targets.sh target_sui3 0 39 4`` and ``target_mobile 0 39 4``.
