@@ -69,6 +69,7 @@ make lint elab test coverage formal mutants
 | `make pnr` | ORFS layout of one unit at reduced size from the same config and SDC, then `make pnr-check` (not in CI) |
 | `make pnr-check` | reads a layout run's own reports and fails on a missing report, an unrouted net, a router DRC violation or negative setup or hold slack |
 | `make gates` | the one-stream netlist from X through reset in Icarus, then one top-level test in Verilator (not in CI) |
+| `make gates-macros` | the RTL with the ASAP7 macro models through the gate-level test's case (not in CI) |
 | `dv/tb/targets.sh` | the long target runs, parts in parallel (not in CI) |
 
 Job counts follow `nproc` and can be set with `TEST_JOBS`, `JOBS`,
@@ -98,6 +99,8 @@ final tree is the one this README ships with.
 | Mutants | all killed, at most two waived | 35 killed and 2 waived with their reasons, of 37 (deliberate test bugs on copies, `dv/mutants/table.rst`) | `make mutants` |
 | Clock at the ASAP7 slow corner, after synthesis | 425 MHz (2,353 ps), no negative slack | the full design was not synthesized again. The fine-timing engine alone, on the tree with registered metric read addresses and before the far-path scan, has a worst setup slack of -317.5 ps on 16 endpoints (was -433.8 ps) and a worst hold slack of +67.2 ps, with 420,333 cells and 77,222 um2 | the flow's `synth` step with `DESIGN_NAME=fmg_fine_timing` from `syn/config.mk`, timed by `syn/synth_timing.tcl` |
 | Layout, `fmg_ingress` at 32 streams | every net routed, no DRC, no negative slack | 2,065 cells, routed with 0 DRC violations, worst setup slack +1,313 ps, worst hold slack +0.8 ps (worst over the slow and fast corners) | `make pnr PNR_TOP=fmg_ingress PNR_PARAMS="NUM_STREAMS 32" PNR_VARIANT=pnr_ingress_s32` |
+| Layouts of small units | every net routed, no DRC, no negative slack | `fmg_ref_ram` 103 cells, setup +1,488 ps, hold +35.2 ps. One FFT SDF stage (DELAY 128) 748 cells, +1,252 / +17.0 ps. `fmg_ft_queue` 98 cells, +1,497 / +7.6 ps. `fmg_fft_reorder` 749 cells, +1,259 / +20.8 ps. All routed with 0 DRC on commit 19ca627. The slack is the worst over the slow and fast corners | `make pnr PNR_TOP=fmg_ref_ram PNR_PARAMS="" PNR_VARIANT=pnr_ref_ram CORE_UTILIZATION=20`, and likewise `PNR_TOP=fmg_fft_sdf_stage PNR_PARAMS="DELAY 128 IN_W 19 MINUS_J 0"`, `PNR_TOP=fmg_ft_queue` and `PNR_TOP=fmg_fft_reorder` |
+| RTL with the ASAP7 macro models | passes | `single_smoke` (1 stream) and `aligned32` (32 streams) pass | `make gates-macros`, `make gates-macros GATES_STREAMS=32 GATES_TEST=aligned32` |
 | Simulation speed | | 10,000 to 19,000 cycles/s a run with five runs side by side on a loaded 8-core machine | `make -C dv/tb test` (`build/tb/results.txt`) |
 | Target run time | | `target_sui3` and `target_mobile`, 40 parts (8,000 frames) each, side by side with 4 jobs each, in about 100 minutes, and `target_nodrop` 10 parts in 13 minutes with 3 jobs, on the shared 8-core machine | `dv/tb/targets.sh` |
 | CI time | half an hour | about 45 minutes on this 8-core machine with a layout running beside it: lint, elab and test 15, coverage 8, formal 2 and mutants 20 | `.ci/run` |
@@ -107,11 +110,6 @@ final tree is the one this README ships with.
 Each line is an open problem with its reason. None of them is hidden by a
 test: the failing tests stay in the suite.
 
-- `random32` fails: stream 15 (1/8 prefix, about 10 dB below full scale,
-  SUI channel) misses the equalized-carrier peak bound on faded edge
-  carriers (up to 886 LSB against 256, RMS within the bound), where the
-  outputs lie near 2.3 and differ from the model by 2 to 4%. The cause has
-  not been traced.
 - The far-path scan flags a first path only when it is at most 3 dB below
   the strongest near path, because both 64-tap halves must reach half of
   the near peak to keep the sidelobes out. A weaker first path keeps the
@@ -119,7 +117,11 @@ test: the failing tests stay in the suite.
   adds its replica to the near peak, so `far` can be missed there. In a
   floating-point walk of SUI-6 at 10 dB (about 95 frames a case) `far` was
   set on a sidelobe ahead of the first path in up to 3 frames (8 Msps, 1/8
-  prefix), placing the start about 137 samples early.
+  prefix), placing the start about 137 samples early. The stated-length
+  target runs set `far` on a sidelobe in 1 of 7,980 SUI-3 frames and 1 of
+  7,974 mobile frames, 169 and 192 samples early, and the model does the
+  same. Those two frames take the RMS start error from about 0.78 to 2.0
+  and 2.3 samples.
 - Under aligned load a far frame start leaves the history before its job
   reads it, and the FRAME then carries `far` and `lost` at the near peak.
   At 11 Msps, a 1/4 prefix and a first path 220 samples ahead this happens
@@ -152,26 +154,34 @@ test: the failing tests stay in the suite.
   one sample, and that window's end can set STATE to SEARCH while the new
   frame is read. The 4-bit epoch can also wrap back to a live item's value
   after 16 restarts while the item waits.
-- Residual CFO misses 2% in single frames. The design gave 3.16% worst
-  over 7,980 SUI-3 10 dB frames (RMS 0.442%) before the lag-64 estimate was
-  weighted in at 1/8. An evaluation of both rules on the model's own frames,
-  with a script that is not kept in the repository, gave 3.02% worst before
-  and 3.04% after for 1,996 SUI-3 frames (RMS 0.445% and 0.432%, 99.9th
-  percentile 1.74% and 1.72%), and 3.10% and 3.05% for 1,991 mobile frames
-  (RMS 0.521% and 0.513%). The worst frames have the lag-64, section-A and
-  section-B estimates agreeing at an effective SNR of about 3 dB, so the
-  limit is noise in deep fades. The target is met as an RMS and missed per
-  frame.
-- The mobile case at 277.8 Hz has not run through the design at the stated
-  length (2,000 frames on each of 4 streams), and its figures above come
-  from the model. The SUI-3 run at the stated length ran on the tree before
-  the far-path scan, the new carrier-offset rule and the search while
-  tracking, and the final tree has run 400 of those frames.
-- About 8% of SUI-3 10 dB SYMBOL records are marked ambiguous by the model
-  (a faded pilot, a sign decision within 2^-4 of its axis, or a phase
-  carried from an ambiguous record) and are checked for window and order
-  only. With that, target parts 0 and 1 of the final tree show no
-  unexplained difference, but the full 40 parts have not run on it.
+- Residual CFO misses 2% in single frames, after two attempts. Through the
+  design at the stated length the worst frame is 3.04% (SUI-3) and 3.05%
+  (mobile), with an RMS of 0.429% and 0.508% and a 99.9th percentile of
+  2.11% and 2.24%. The first attempt weighted the lag-64 estimate in at
+  1/8. The second evaluated sums at `d_pk`, a lag-192 sum over section A
+  and a lag-128 refinement inside the fine-timing job on about 10,000
+  model frames of each case (by a script that is not kept), and none gained
+  more than 0.2%. The worst frames lie at 2 to 8 dB effective SNR with the
+  first peak in place, so the limit is noise in deep fades, and in the
+  mobile case the fading alone moves a frame's apparent offset by up to
+  1.98% with no noise. Only an estimate of section A against section B on
+  the known table gains (about 2.0% and 2.3% worst at ideal timing), and it
+  would be a new datapath.
+- The stated-length target runs ran on commit 19ca627. The changes since
+  then leave FRAME records as they were (the NCO table halves were proved
+  equivalent and the far accumulators only lost an unused bit) and change
+  SYMBOL records only through the equalizer's symmetric saturation. Of
+  their 80 parts, 40 failed on SYMBOL records: 52 window-time differences
+  after ambiguous slip decisions (now marked ambiguous by the model, and
+  the parts rerun pass), one record with a pilot clamped at -8 (a design
+  fault, fixed, and that part now passes), and phase and edge-carrier
+  differences that follow from the CFO and `frac` bounds (below). The
+  whole runs have not been repeated on the final tree.
+- About 7% of SUI-3 10 dB SYMBOL records are marked ambiguous by the model
+  (a faded pilot, a sign decision within 2^-4 of its axis, a pair angle
+  next to its wrap, or a phase carried from an ambiguous record) and are
+  checked for window and order only, and windows after an ambiguous slip
+  decision for order only.
 - Two cover points are not hit (`stale_both_in_one_cycle` and `stale_slip`),
   listed with reasons in `dv/coverage/known_shortfalls.txt`.
 - CI takes about 45 minutes against the half-hour aim. The mutants are the
@@ -181,21 +191,37 @@ test: the failing tests stay in the suite.
   the slip lag (the specification's limit), and noise narrows it. No
   top-level test slips at 11 Msps, where the model's fixed slip lag of 2
   differed from the design in 4 of 36 symbols of a 250 ppm case.
-- A frame whose level rises more than about 18 dB after its first peak
-  saturates the FFT input once the window gain is applied. This was found
-  by reasoning and has not been seen in a run.
+- A frame whose level rises after its first peak saturates the gained
+  window samples from a rise of about 10 to 18 dB. The specification
+  states that clamp, the derotator's and the equalizer quotient's, and the
+  model applies them, but no top-level case has such a rise, so they are
+  checked by the model's unit tests only. Records 20 dB or more above
+  their preamble exceed the carrier bound.
 - The specification does not say whether SYMBOLS and FRAMES count a record
   or a FRAME header that a restart discards, and the testbench accepts
   either.
-- `make pnr` has laid out `fmg_ingress` only. `fmg_correlator` at 8 streams
-  is 105,019 cells after synthesis, past what the flow routes here, and
-  the larger units are further past it. A layout of `fmg_out_buf` at 32
-  streams (34,902 cells) reached detailed routing and was stopped there by
-  its 90-minute limit on the shared machine.
-- `make gates` has not completed: the one-stream build going into ABC had
-  898,004 gates, and its synthesis did not finish in 46 minutes on a loaded
-  machine, so neither the reset check from X nor the gate-level test has
-  run on a netlist.
+- `make pnr` has laid out `fmg_ingress` (32 streams), `fmg_ref_ram`, one
+  FFT SDF stage, `fmg_fft_reorder` and `fmg_ft_queue`, all small. `fmg_cfo`
+  (21,942 cells) and `fmg_out_buf` at 8 streams (10,478 cells) reached
+  global routing but did not finish in the time available on the shared
+  machine, both with hold slack near +0.1 ps after clock-tree synthesis on
+  paths from input ports into RAM macros. `fmg_correlator` is 83,983 cells
+  even at 1 stream and `fmg_history` at 8 streams 109,933, and the channel
+  estimator and the fine-timing engine are further past what the flow
+  routes here, so they would need to be laid out by smaller sub-units.
+- `random32` stream 15 run alone in the 1-stream build reports one false
+  detection (FALSE 1) where the model has none. It has not been traced.
+- `make gates` has not completed. The one-stream synthesis now keeps its
+  module hierarchy for ABC but has not been run, and a Verilator build of a
+  gate netlist took 36 s for 9,854 cells and did not finish in 16 minutes
+  for 100,000, so the top-level test of the one-stream netlist (600,000 to
+  900,000 cells) is estimated to be beyond this machine. Icarus ran 400
+  cycles of a 100,000-cell netlist in 7.5 minutes. The RTL built with the
+  ASAP7 macro models passes `single_smoke` and `aligned32`
+  (`make gates-macros`).
 - The output buffer keeps its pending FRAME headers (4,928 bits) in flops
-  outside the RAM wrappers, and the NCO sine tables are 16 kbit each, so
-  synthesis runs with `SYNTH_MEMORY_MAX_BITS` raised to 16,384.
+  outside the RAM wrappers. Each NCO lane reads the two 8-kbit halves of
+  its sine table, and synthesis still runs with `SYNTH_MEMORY_MAX_BITS`
+  raised to 16,384. The single-port RAM wrapper keeps a hold register and
+  mux behind every macro, about 27% of the history's cells, which the
+  history never uses.
