@@ -230,6 +230,16 @@ def matrix_cases():
             [stream(0, snr_db=30.0, frames=1, sfo_ppm=100.0, config=StreamConfig(symbols=100))],
         ),
         Case(
+            "slip_restart",
+            "a 350 ppm clock error whose first slip is called well clear of 0.5 sample, for a restart on its way",
+            [stream(0, snr_db=30.0, frames=2, sfo_ppm=350.0, seed=1002, config=StreamConfig(symbols=10))],
+        ),
+        Case(
+            "slip11",
+            "an 11 Msps stream at 1/8 prefix with a 250 ppm clock error over 30 symbols, inside the drift limit",
+            [stream(0, cp=32, rate=RATE_10MHZ, snr_db=30.0, frames=1, sfo_ppm=250.0, config=StreamConfig(symbols=30))],
+        ),
+        Case(
             "level_sweep",
             "SUI-1 at 30 dB with stream levels from full scale down in 9 dB steps",
             [stream(tid, sui=1, snr_db=30.0, gain=2.0 ** (-1.5 * tid), cfo=0.05 * tid) for tid in range(8)],

@@ -143,6 +143,23 @@ def test_slips_follow_a_clock_error(table, reference):
     assert np.all(np.abs([symbol.delta for symbol in frame.symbols]) < 0.75)
 
 
+def test_slips_reach_the_window_after_next_at_11_msps(table, reference):
+    spec = st.StreamSpec(tid=0, cp=32, rate=RATE_10MHZ, frames=1, data_symbols=29, snr_db=35.0, sfo_ppm=250.0, gap=900, seed=3)
+    data = st.build_stream(spec, table)
+    result = rx.StreamModel(data.codes, rx.StreamConfig(cp_sel=1, symbols=30), reference, RATE_10MHZ).run()
+    frame = result.frames[0]
+    steps = np.diff(frame.windows).tolist()
+    calls = [k for k, symbol in enumerate(frame.symbols) if abs(symbol.delta) > 0.5]
+    assert calls and set(steps) == {288, 287}
+
+    # the first call moves the window two after it, and the one in between calls nothing
+    first = calls[0]
+    assert steps[first] == 288 and steps[first + 1] == 287
+    assert first + 1 in calls
+    moved = [k + 1 for k, step in enumerate(steps) if step == 287]
+    assert all(k - 2 in calls for k in moved)
+
+
 def test_register_words_match_reset_values():
     words = rx.StreamConfig().registers()
     assert words == {"CONFIG": 0x20202114, "THRESHOLD": 0x40006000, "PLACEMENT": 0xE0040402}
