@@ -72,6 +72,9 @@ module fmg_tb_scoreboard
   // The frame after a restart inside a burst must be found
   bit              strict_after_restart = 1'b0;
 
+  // Every window of a frame found at the model's start must be the model's window
+  bit              exact_windows = 1'b0;
+
   // Restarts that can discard a found frame's pending FRAME header, so the frame
   // count may run ahead of the FRAME records by one for each
   longint unsigned header_drops                [NUM_SLOTS] [$];
@@ -96,6 +99,7 @@ module fmg_tb_scoreboard
 
   initial begin
     late_expected = $test$plusargs("late_expected");
+    exact_windows = $test$plusargs("exact_windows");
     foreach (carrier_rms_stream[s]) carrier_rms_stream[s] = 0.0;
     foreach (carrier_peak_stream[s]) carrier_peak_stream[s] = 0.0;
     foreach (symbols_missing[s]) symbols_missing[s] = 0;
@@ -649,6 +653,8 @@ module fmg_tb_scoreboard
           error($sformatf("%s: phase %0d, model %0d", symbol_tag, int'(symbol.common_phase), y.phase
                 ));
         check_carriers(stream, i, y, symbol_tag);
+      end else if (exact_windows && start_shift == 0 && !optional && y.ambiguous != 2) begin
+        error($sformatf("%s: window at sample %0d, model %0d", symbol_tag, window, model_window));
       end else if (abs_diff(window, model_window) <= 1 + abs_diff(start_shift, 0)) begin
         symbols_other_window++;
       end else begin
