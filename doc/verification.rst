@@ -160,18 +160,28 @@ runs                72 passed, 0 failed  all pass
 
 The coverage runs use the 1- and 8-stream builds, so the 32-stream tests
 (``load32``, ``aligned32``, ``aligned32_far`` and ``random32``) add nothing
-to these figures. The cover points that were missed, and why:
+to these figures. That run missed ``stale_both_in_one_cycle`` and
+``stale_slip``. The first is still missed, for this reason:
 
 ============================ ===================================================================
 Cover point                  Reason
 ============================ ===================================================================
 ``stale_both_in_one_cycle``  no test meets a stale job and a stale decision in one cycle
                              (``restart_all_in_job`` gives seven stale jobs and one stale
-                             decision, never in the same cycle)
-``stale_slip``               a slip shows at the ports only with its SYMBOL header, after the
-                             window reader has taken it, so a top-level restart cannot be
-                             placed between its posting and its take
+                             decision, and ``restart_pair_in_job`` one of each, never in the
+                             same cycle)
 ============================ ===================================================================
+
+Since that run ``restart_before_slip`` reaches ``stale_slip``. It times
+the restart from the SYMBOL header before the calling window, so the
+restart lands while the estimator works on that window and its slip leaves
+with the old epoch. This was checked in a coverage build of the 1-stream
+testbench running that test alone, and ``make coverage`` has not run again.
+We tried ``stale_both_in_one_cycle`` the same way with ``restart_pair_in_job``
+at delays of 0, 100, 200 and 300 cycles after stream 0 reads JOB. A stale
+job and a stale decision came in every run from 100 cycles on, but never in
+one cycle. A cover property on ``fmg_fine_timing`` alone in SymbiYosys would
+settle whether the two can meet at all.
 
 The remaining holes are mostly saturation and clamp arms in the fine-timing
 engine and the NCO coefficient clamp. ``build/cov/report.txt.holes``

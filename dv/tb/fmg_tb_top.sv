@@ -641,15 +641,20 @@ module fmg_tb_top
     end
   endtask
 
-  // Restart every stream in use at once while stream 0 waits for its decision
-  bit all_in_job = 1'b0;
+  // Restart every stream in use, or those of a mask, at once while stream 0 waits
+  // for its decision
+  bit                     all_in_job = 1'b0;
+  logic            [31:0] job_restart_mask = '1;
+  longint unsigned        job_restart_delay = 0;
+  bit                     job_restarted = 1'b0;
 
   task automatic restart_all_in_job();
     logic [31:0] value;
     logic [31:0] mask = '0;
     u_apb.apb_read(stream_addr(0, STREAM_STATE), value);
     if (value[2:0] != STATE_JOB) return;
-    for (int unsigned s = 0; s < NUM_STREAMS; s++) mask[s] = stream_used[s];
+    repeat (job_restart_delay) @(posedge clk);
+    for (int unsigned s = 0; s < NUM_STREAMS; s++) mask[s] = stream_used[s] && job_restart_mask[s];
     u_apb.apb_write(REG_RESTART, mask);
     for (int unsigned s = 0; s < NUM_STREAMS; s++) begin
       if (!mask[s]) continue;
@@ -658,9 +663,85 @@ module fmg_tb_top
       u_scoreboard.add_disturbance(s, cycle, cycle + NUM_SLOTS);
       u_scoreboard.add_header_drop(s, cycle);
     end
-    disturbed  = 1'b1;
-    all_in_job = 1'b0;
+    disturbed     = 1'b1;
+    all_in_job    = 1'b0;
+    job_restarted = mask[0];
     $display("INFO: streams %h restarted in cycle %0d with stream 0 in JOB", mask, cycle);
+  endtask
+
+  // Restart a stream while the estimator works on the first window that calls a
+  // slip. We time it from the previous window's header, because the slip itself
+  // never shows at the ports before the window reader has taken it.
+  int              early_slip_stream = -1;
+  longint unsigned early_slip_lead = 0;
+  int              early_slip_symbol = -1;
+  longint unsigned early_slip_due = 0;
+  int unsigned     early_slip_seen = 0;
+  bit              early_slip_done = 1'b0;
+
+  // Arrival cycle of a window's last sample, from the case beats
+  function automatic longint window_end_cycle(int unsigned stream, logic [TIME_W-1:0] stamp);
+    longint beat = beat_of_time(stream, stamp);
+    int unsigned count = 0;
+    if (beat < 0) return -1;
+    for (longint k = beat; k < longint'(u_channelizer.beat_cycle.size()); k++) begin
+      if (u_channelizer.beat_tid[k] != stream) continue;
+      if (count == SYMBOL_LENGTH - 1) return longint'(traffic_base + u_channelizer.beat_cycle[k]);
+      count++;
+    end
+    return -1;
+  endfunction
+
+  function automatic void plan_early_slip();
+    int unsigned stream = early_slip_stream;
+    foreach (u_scoreboard.exp_symbols[stream][j]) begin
+      automatic int frac = u_scoreboard.exp_symbols[stream][j].frac;
+      if (j >= 2 && (frac > 64 || frac < -64)) begin
+        early_slip_symbol = j;
+        break;
+      end
+    end
+    if (early_slip_symbol < 0 ||
+        early_slip_symbol >= int'(u_scoreboard.exp_frames[stream][0].num_symbols))
+      error($sformatf("stream %0d: the model calls no slip in its first frame", stream));
+    else $display("INFO: stream %0d: first slip called in symbol %0d", stream, early_slip_symbol);
+  endfunction
+
+  task automatic watch_early_slip();
+    int unsigned stream = early_slip_stream;
+    logic [TIME_W-1:0] calling_time = u_scoreboard.exp_symbols[stream][early_slip_symbol].start_time;
+    int unsigned last_symbol = u_scoreboard.exp_frames[stream][0].num_symbols - 1;
+    logic [TIME_W-1:0] last_time = u_scoreboard.exp_symbols[stream][last_symbol].start_time;
+    longint previous_end;
+    longint calling_end;
+    longint burst_end;
+    longint latency;
+
+    while (early_slip_due == 0 && early_slip_seen < out_records[stream].size()) begin
+      automatic out_record_t record = out_records[stream][early_slip_seen];
+      automatic symbol_header_t header = symbol_header_t'(record.header);
+      early_slip_seen++;
+      if (record.kind != REC_SYMBOL || int'(header.symbol) != early_slip_symbol - 1) continue;
+      previous_end = window_end_cycle(stream, header.start_time);
+      calling_end  = window_end_cycle(stream, calling_time);
+      if (previous_end < 0 || calling_end < 0) begin
+        error($sformatf("stream %0d: no arrival cycle for the slip windows", stream));
+        early_slip_done = 1'b1;
+        return;
+      end
+      latency = longint'(record.first_valid) - previous_end;
+      early_slip_due = calling_end + latency - longint'(early_slip_lead);
+      $display("INFO: stream %0d: SYMBOL header %0d cycles after its window", stream, latency);
+    end
+
+    if (early_slip_due == 0 || cycle + 1 < early_slip_due) return;
+    burst_end = window_end_cycle(stream, last_time);
+    restart_stream(stream);
+    u_scoreboard.add_disturbance(stream, cycle, burst_end < 0 ? cycle + NUM_SLOTS : burst_end);
+    disturbed = 1'b1;
+    early_slip_done = 1'b1;
+    $display("INFO: stream %0d restarted in cycle %0d, %0d cycles ahead of the slip's header",
+             stream, cycle, early_slip_lead);
   endtask
 
   // Reset with a beat of a stream in use in the first cycle that takes input,
@@ -910,6 +991,10 @@ module fmg_tb_top
         error($sformatf("stream %0d: disabled with samples queued, FLUSHED 0", s));
       if (s == state_stream && counters[CNT_STALE] == 0)
         error($sformatf("stream %0d: restarted in JOB, STALE 0", s));
+      if (s == 0 && job_restarted && counters[CNT_STALE] == 0)
+        error("stream 0: restarted in JOB, STALE 0");
+      if (s == early_slip_stream && counters[CNT_STALE] == 0)
+        error($sformatf("stream %0d: restarted with a window in flight, STALE 0", s));
       if (check_slips && stream_used[s] && u_scoreboard.exp_frames[s].size() != 0) begin
         automatic int unsigned cp = u_scoreboard.exp_frames[s][0].cp;
         $display("INFO: stream %0d slips: SLIPS %0d, records %0d, model %0d", s,
@@ -984,6 +1069,8 @@ module fmg_tb_top
             state_stream,
             RESTART_ORDER[state_step]
             ));
+    if (early_slip_stream >= 0 && !early_slip_done)
+      error($sformatf("stream %0d was never restarted ahead of its slip", early_slip_stream));
     if (burst_stream >= 0 && burst_step != BURST_RESTARTS)
       error(
           $sformatf(
@@ -1088,6 +1175,11 @@ module fmg_tb_top
     check_slips = $test$plusargs("check_slips");
     if (!$value$plusargs("restart_on_slip=%d", slip_stream)) slip_stream = -1;
     all_in_job = $test$plusargs("restart_all_in_job");
+    if ($value$plusargs("restart_in_job=%h", job_restart_mask)) all_in_job = 1'b1;
+    if (!$value$plusargs("job_restart_delay=%d", job_restart_delay)) job_restart_delay = 0;
+    if (!$value$plusargs("restart_before_slip=%d", early_slip_stream)) early_slip_stream = -1;
+    if (!$value$plusargs("slip_lead=%d", early_slip_lead)) early_slip_lead = 160;
+    if (early_slip_stream >= 0) plan_early_slip();
     u_scoreboard.strict_after_restart = burst_stream >= 0;
     state_not_before = traffic_base + 5000;
     random_traffic = $value$plusargs("random_traffic=%d", random_disturb_limit);
@@ -1127,6 +1219,7 @@ module fmg_tb_top
       if (random_traffic && cycle >= random_due) random_action();
       if (slip_stream >= 0) watch_slip();
       if (all_in_job) restart_all_in_job();
+      if (early_slip_stream >= 0 && early_slip_symbol >= 0 && !early_slip_done) watch_early_slip();
       if (restart_slot != 0 && cycle + 18 >= restart_slot) begin
         restart_slot = 0;
         restart_ahead();
