@@ -182,15 +182,26 @@ test: the failing tests stay in the suite.
   next to its wrap, or a phase carried from an ambiguous record) and are
   checked for window and order only, and windows after an ambiguous slip
   decision for order only.
-- Two cover points are not hit (`stale_both_in_one_cycle` and `stale_slip`),
-  listed with reasons in `dv/coverage/known_shortfalls.txt`.
+- The cover point `stale_both_in_one_cycle` is not hit: `restart_all_in_job`
+  and `restart_pair_in_job` give stale jobs and stale decisions, but never
+  in the same cycle, and the ports do not show the engine's timing needed
+  to line them up. A proof on the engine alone would settle whether it can
+  happen (`dv/coverage/known_shortfalls.txt`).
 - CI takes about 45 minutes against the half-hour aim. The mutants are the
   longest part, because each runs its unit suite whole, and the front-end
   suite runs its nine tests one after another (about 10 minutes).
-- Pilot drift is tracked only below `5 / (22 L)` sample a symbol, with `L`
-  the slip lag (the specification's limit), and noise narrows it. No
-  top-level test slips at 11 Msps, where the model's fixed slip lag of 2
-  differed from the design in 4 of 36 symbols of a 250 ppm case.
+- `slip11` (250 ppm at 11 Msps, exact windows) fails: the design applies
+  a slip to the window right after the one that called it, and the model
+  to the window after next. The specification disagrees with itself here.
+  Its rule (a slip reaches the first window whose read has not started
+  when it is posted) gives the next window when windows are read as they
+  complete, because a SYMBOL header leaves about 1,000 cycles after its
+  window's last sample and the next window completes about 11,000 cycles
+  later, but its next sentence says the window after next at 11 Msps. The
+  rule needs the read-start and posting times stated so that the model can
+  follow windows read back to back after a FRAME leaves. Pilot drift is
+  tracked only below `5 / (22 L)` sample a symbol, with `L` the slip lag,
+  and noise narrows it.
 - A frame whose level rises after its first peak saturates the gained
   window samples from a rise of about 10 to 18 dB. The specification
   states that clamp, the derotator's and the equalizer quotient's, and the
