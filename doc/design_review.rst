@@ -259,8 +259,9 @@ so, and the README lists it among the known issues.
      - high
      - A window read before the stream's previous slip took effect calls no
        slip.
-     - Window reader unit test (an ignored slip) and the top-level
-       ``sfo100`` (100 ppm). A slip at 11 Msps has no top-level test.
+     - Window reader unit test (an ignored slip), and the top-level
+       ``sfo100`` and ``slip`` with exact windows. ``slip11`` at 11 Msps
+       fails, because the design's slip reaches the next window there.
    * - R6-2
      - A weak stream kept few bits through the fixed 1/16 FFT scaling, so
        a stream 24 dB down missed the carrier bound by a factor of 7.
