@@ -302,13 +302,25 @@ module fmg_ft_metric
   // are driven straight from these flops and never from the state decode.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_q        <= 1'b0;
-      clean_word_q  <= '0;
-      pseudo_word_q <= '0;
+      read_q <= 1'b0;
     end else begin
-      read_q        <= read_d;
-      clean_word_q  <= clean_word_d;
-      pseudo_word_q <= pseudo_word_d;
+      read_q <= read_d;
+    end
+  end
+
+  // The two copies' words differ by a multiple of 32, so their low five bits
+  // are always equal. The keep stops synthesis from merging those flops into
+  // one that drives both copies' macros through a single inverter.
+  for (genvar copy = 0; copy < 2; copy++) begin : g_address
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        clean_word_q[copy]  <= '0;
+        pseudo_word_q[copy] <= '0;
+      end else begin
+        clean_word_q[copy]  <= clean_word_d[copy];
+        pseudo_word_q[copy] <= pseudo_word_d[copy];
+      end
     end
   end
 
