@@ -6,10 +6,12 @@ SYN_TREE := $(SYN_BUILD)/tree
 SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(SYN_TREE)/syn/config.mk
 
-# Full-size synthesis
-SYN_FULL := $(SYN_BUILD)/full
-SYN_FULL_RESULTS := $(SYN_FULL)/results/asap7/fmg_ofdmrx/base
-SYN_FULL_REPORTS := $(SYN_FULL)/reports/asap7/fmg_ofdmrx/base
+# Full-size synthesis, or one unit alone with SYN_TOP=fmg_fine_timing
+SYN_TOP ?= fmg_ofdmrx
+SYN_VARIANT := $(if $(filter fmg_ofdmrx,$(SYN_TOP)),base,synth_$(SYN_TOP:fmg_%=%))
+SYN_FULL := $(SYN_BUILD)/$(if $(filter base,$(SYN_VARIANT)),full,$(SYN_VARIANT))
+SYN_FULL_RESULTS := $(SYN_FULL)/results/asap7/fmg_ofdmrx/$(SYN_VARIANT)
+SYN_FULL_REPORTS := $(SYN_FULL)/reports/asap7/fmg_ofdmrx/$(SYN_VARIANT)
 
 # Layout build of one unit at reduced size, see the README. The flow takes
 # the parameters as a Tcl list of names and values.
@@ -24,19 +26,29 @@ syn-tree:
 	@mkdir -p $(SYN_TREE)
 	@rsync -a --delete rtl syn $(SYN_TREE)/
 
+# Setup is timed at the slow corner and hold at the fast one. The netlist
+# is flat, so the unit table places the renamed logic by the flops it feeds.
 synth: syn-tree
 	@mkdir -p $(SYN_FULL)
-	@echo "synth: full design, log in $(SYN_FULL)/flow.log"
-	@cd $(SYN_FULL) && TMPDIR=/tmp $(SYN_FLOW) WORK_HOME=$(SYN_FULL) synth \
-	  > $(SYN_FULL)/flow.log 2>&1 || { tail -n 30 $(SYN_FULL)/flow.log; exit 1; }
-	@cd $(SYN_FULL) && \
-	  FMG_LIBS="$$($(SYN_FLOW) WORK_HOME=$(SYN_FULL) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
-	  FMG_NETLIST=$(SYN_FULL_RESULTS)/1_2_yosys.v FMG_TOP=fmg_ofdmrx \
-	  FMG_SDC=$(SYN_TREE)/syn/constraint.sdc FMG_REPORT_DIR=$(SYN_FULL) \
-	  sta -no_splash -exit $(SYN_TREE)/syn/synth_timing.tcl > $(SYN_FULL)/sta.log 2>&1 || \
-	  { tail -n 30 $(SYN_FULL)/sta.log; exit 1; }
+	@echo "synth: $(SYN_TOP), log in $(SYN_FULL)/flow.log"
+	@cd $(SYN_FULL) && TMPDIR=/tmp $(SYN_FLOW) WORK_HOME=$(SYN_FULL) DESIGN_NAME=$(SYN_TOP) \
+	  FLOW_VARIANT=$(SYN_VARIANT) synth > $(SYN_FULL)/flow.log 2>&1 || \
+	  { tail -n 30 $(SYN_FULL)/flow.log; exit 1; }
+	@for corner in WC BC; do \
+	  libs="$$(cd $(SYN_FULL) && $(SYN_FLOW) WORK_HOME=$(SYN_FULL) print-$${corner}_LIB_FILES | \
+	    sed -n "s/^$${corner}_LIB_FILES: //p")"; \
+	  [ -n "$$libs" ] || { echo "FAIL: no $$corner libraries"; exit 1; }; \
+	  [ $$corner = WC ] && echo "$$libs" > $(SYN_FULL)/libs_wc.txt; \
+	  FMG_LIBS="$$libs" FMG_CORNER=$$corner FMG_NETLIST=$(SYN_FULL_RESULTS)/1_2_yosys.v \
+	    FMG_TOP=$(SYN_TOP) FMG_SDC=$(SYN_TREE)/syn/constraint.sdc FMG_REPORT_DIR=$(SYN_FULL) \
+	    sta -no_splash -exit $(SYN_TREE)/syn/synth_timing.tcl > $(SYN_FULL)/sta_$$corner.log 2>&1 || \
+	    { tail -n 30 $(SYN_FULL)/sta_$$corner.log; exit 1; }; \
+	done
+	@python3 syn/synth_units.py --netlist $(SYN_FULL_RESULTS)/1_2_yosys.v --top $(SYN_TOP) \
+	  --endpoints $(SYN_FULL)/setup_endpoints.rpt $$(cat $(SYN_FULL)/libs_wc.txt) > $(SYN_FULL)/units.txt
 	@grep -E 'cells$$|Chip area' $(SYN_FULL_REPORTS)/synth_stat.txt | tail -n 2
-	@cat $(SYN_FULL)/timing_summary.txt
+	@cat $(SYN_FULL)/timing_setup.txt $(SYN_FULL)/timing_hold.txt
+	@cat $(SYN_FULL)/units.txt
 	@echo "worst paths: $(SYN_FULL)/worst_paths.rpt"
 
 pnr: syn-tree

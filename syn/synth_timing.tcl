@@ -1,4 +1,4 @@
-# Slow-corner timing of the synthesized netlist (OpenSTA)
+# Timing of the synthesized netlist at one corner (OpenSTA)
 
 foreach lib $::env(FMG_LIBS) {
   read_liberty $lib
@@ -11,13 +11,20 @@ read_sdc $::env(FMG_SDC)
 set sta_recovery_removal_checks_enabled 0
 
 set report_dir $::env(FMG_REPORT_DIR)
+set corner $::env(FMG_CORNER)
 
-report_checks -path_delay max -group_path_count 200 -endpoint_path_count 1 \
-  -unique_paths_to_endpoint -fields {fanout} -digits 1 > $report_dir/worst_paths.rpt
-report_checks -path_delay max -group_path_count 100000 -endpoint_path_count 1 \
-  -format end -digits 1 > $report_dir/setup_endpoints.rpt
-report_checks -path_delay min -group_path_count 20 -digits 1 > $report_dir/hold_paths.rpt
+# Setup at the slow corner
+if {$corner eq "WC"} {
+  report_checks -path_delay max -group_path_count 200 -endpoint_path_count 1 \
+    -unique_paths_to_endpoint -fields {fanout} -digits 1 > $report_dir/worst_paths.rpt
+  report_checks -path_delay max -group_path_count 100000 -endpoint_path_count 1 \
+    -format end -digits 1 > $report_dir/setup_endpoints.rpt
+  report_worst_slack -max -digits 1 > $report_dir/timing_setup.txt
+  report_tns -max -digits 1 >> $report_dir/timing_setup.txt
+}
 
-report_worst_slack -max -digits 1 > $report_dir/timing_summary.txt
-report_tns -max -digits 1 >> $report_dir/timing_summary.txt
-report_worst_slack -min -digits 1 >> $report_dir/timing_summary.txt
+# Hold at the fast corner
+if {$corner eq "BC"} {
+  report_checks -path_delay min -group_path_count 20 -digits 1 > $report_dir/hold_paths.rpt
+  report_worst_slack -min -digits 1 > $report_dir/timing_hold.txt
+}
