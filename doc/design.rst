@@ -208,7 +208,10 @@ high halves one stage behind. They meet the accumulator's low add, and the
 latency is that of an unsplit tree. The metric's buffer read addresses come
 straight from flops, because each address bit drives eight buffer macros.
 We compute them from the next state, a cycle early, so every read still
-takes place in the cycle of the state that asks for it.
+takes place in the cycle of the state that asks for it. The words of the two
+copies differ by a multiple of 32, so their five low bits are always equal.
+Synthesis would merge those flops and drive both copies' macros from one
+inverter, so the address flops carry a keep attribute.
 
 FFT
 ---
