@@ -206,11 +206,11 @@ add is cut at bit 22. A stage adds the low halves of its own level and the
 high halves of the level before, with their carry, which leaves the tree's
 high halves one stage behind. They meet the accumulator's low add, and the
 latency is that of an unsplit tree. The metric's buffer read addresses come
-straight from flops, because each address bit drives eight buffer macros.
+straight from flops, because each address bit drives sixteen buffer macros.
 We compute them from the next state, a cycle early, so every read still
 takes place in the cycle of the state that asks for it. The words of the two
 copies differ by a multiple of 32, so their five low bits are always equal.
-Synthesis would merge those flops and drive both copies' macros from one
+Synthesis can merge those flops and drive both copies' macros from one
 inverter, so the address flops carry a keep attribute.
 
 FFT

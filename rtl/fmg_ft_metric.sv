@@ -298,8 +298,6 @@ module fmg_ft_metric
     end
   end
 
-  // The buffer macros' address pins fan out to eight tiles each, so they
-  // are driven straight from these flops and never from the state decode.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_q <= 1'b0;
@@ -308,9 +306,10 @@ module fmg_ft_metric
     end
   end
 
-  // The two copies' words differ by a multiple of 32, so their low five bits
-  // are always equal. The keep stops synthesis from merging those flops into
-  // one that drives both copies' macros through a single inverter.
+  // Each address bit drives sixteen buffer macros, so it comes straight from
+  // a flop. The copies' words differ by a multiple of 32, and the keep stops
+  // synthesis from merging their five equal low bits into one flop that
+  // drives both copies' macros.
   for (genvar copy = 0; copy < 2; copy++) begin : g_address
     (* keep *)
     always_ff @(posedge clk or negedge rst_n) begin
