@@ -130,14 +130,18 @@ test: the failing tests stay in the suite.
 - History retention keeps 16 samples of margin for the 32nd aligned job at
   the 300-cycle job budget (about 27 at the measured 286 cycles), at S = 32,
   E = 48, a 1/4 prefix and 11 Msps.
-- The fine-timing engine misses 425 MHz after synthesis by 317.5 ps on 16
-  endpoints (engine alone, second attempt, was 433.8 ps). The metric's read
-  addresses now come from flops, but bit 0 of the two clean copies'
-  addresses is always equal, so synthesis merges the two flops and one
-  inverter drives 49 loads ahead of the cross-correlation's read mux.
-  Keeping the flops apart or buffering the net is the planned fix. The run
-  predates the metric's three-multiply products, and the full design has
-  not been synthesized again.
+- The fine-timing engine missed 425 MHz after synthesis by 317.5 ps on 16
+  endpoints (engine alone, second attempt, on an older tree). For the third
+  attempt the metric's address flops carry a keep attribute, so that the
+  two copies' equal low bits cannot be merged into one flop, but the
+  engine has not been synthesized again: the flow's hierarchical mode
+  crashes (signal 11 in `opt_clean`), and flat runs of the full design and
+  of the engine did not finish within an hour on the loaded machine. A
+  reduced netlist of the metric and its buffers alone keeps all 32 address
+  flops and meets timing at the macro pins (+1,591.7 ps), where each
+  address bit drives 16 macro pins from one gate with a slew of about
+  1.1 ns before buffering. The full design has not been synthesized since
+  the plateau hold and the CFO queue were added.
 - The fine-timing snapshot keeps the history column's stale time, arrival
   and sample bits for span positions before a stream's first sample since
   reset (the samples themselves read as zero). A frame whose start lies
