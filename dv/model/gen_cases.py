@@ -327,8 +327,23 @@ def matrix_large_cases(part=0):
     ]
 
 
+# Level rise after the first peak
+
+
+def level_rise_cases():
+    # A data symbol's RMS is 4 dB under the preamble's, so the symbols are scaled
+    # 4 dB more than the rise. The gain keeps the 20 dB frame clear of the input range.
+    return [
+        Case(
+            "level_rise",
+            "one stream whose symbols have an RMS 12 dB and then 20 dB above their preamble's",
+            [stream(0, snr_db=30.0, frames=3, gain=0.25, rises_db=(16.0, 24.0, 0.0), cfo=0.1)],
+        ),
+    ]
+
+
 def all_cases(part=0):
-    cases = small_cases() + large_cases(part) + matrix_cases() + matrix_large_cases(part)
+    cases = small_cases() + large_cases(part) + matrix_cases() + matrix_large_cases(part) + level_rise_cases()
     return {case.name: case for case in cases}
 
 

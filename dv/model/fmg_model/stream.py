@@ -28,6 +28,7 @@ class StreamSpec:
     sfo_ppm: float = 0.0
     gain: float = 1.0
     level: float = LEVEL_DEFAULT
+    rises_db: tuple = None
     time_start: int = 0
     time_step: int = 1
     sample_w: int = SAMPLE_W_DEFAULT
@@ -86,6 +87,8 @@ def build_stream(spec, table=None):
     for index in range(spec.frames):
         cp = spec.cp if spec.frame_cps is None else spec.frame_cps[index]
         frame = build_frame(table, cp, spec.data_symbols, rng, spec.level)
+        if spec.rises_db is not None:
+            frame.samples[frame.symbol_starts[0] :] *= 10.0 ** (spec.rises_db[index] / 20.0)
         gap = spec.gap + (int(rng.integers(0, spec.gap_jitter)) if spec.gap_jitter else 0)
         segment = np.concatenate([frame.samples, np.zeros(gap, dtype=complex)])
         spread = 0
