@@ -209,9 +209,17 @@ test: the failing tests stay in the suite.
 - A frame whose level rises after its first peak saturates the gained
   window samples from a rise of about 10 to 18 dB. The specification
   states that clamp, the derotator's and the equalizer quotient's, and the
-  model applies them, but no top-level case has such a rise, so they are
-  checked by the model's unit tests only. Records 20 dB or more above
-  their preamble exceed the carrier bound.
+  model applies them. `level_rise` (symbols 12 and 20 dB above their
+  preamble) fails for two reasons found by probes. The block counts the
+  window derotation phase from the section-B window's start where the
+  specification counts it from the sample index, which is invisible until
+  samples clip, and then clips other components than the model. And the
+  model re-enters search 16 samples after the last window where the block
+  does so about 2 after, so the last loud samples of a burst stay in the
+  cleared sums and, with no power floor in SEARCH, the block reports a
+  false FRAME and a few garbage SYMBOL records about 300 samples after the
+  burst. With both changed in a copy of the model the case passes within
+  its bounds (20 LSB RMS, 97 peak).
 - The specification does not say whether SYMBOLS and FRAMES count a record
   or a FRAME header that a restart discards, and the testbench accepts
   either.
