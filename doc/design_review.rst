@@ -350,3 +350,32 @@ so, and the README lists it among the known issues.
        of section A against section B on the known table gains, and that
        is a new datapath.
      - ``dv/tb/targets.sh target_sui3 0 39 4`` and ``target_mobile 0 39 4``.
+   * - R7-5
+     - The block counts a window's derotation phase from the frame's
+       section-B window start, where the specification counts it from the
+       sample index. The two differ by a constant phase, which H, Y and
+       ``phi`` all share until samples clip, and then other components
+       clip (``level_rise``, symbols 20 dB above their preamble).
+     - medium
+     - Open. Either the block takes the sample index or the specification
+       and the model take the section-B origin.
+     - ``level_rise``, which fails and is listed.
+   * - R7-6
+     - Leaving TRACK clears the sums about 2 samples after a burst's last
+       window, while the model assumes 16. A burst louder than its preamble
+       leaves its last samples in the cleared sums, and with no power floor
+       in SEARCH the block reports a false FRAME about 300 samples later.
+     - medium
+     - Open. The re-entry point must be stated and the burst end kept out
+       of the sums after it.
+     - ``level_rise``, which fails and is listed.
+   * - R7-7
+     - The specification says a slip reaches the window after next at
+       11 Msps, but its own rule (the first window whose read has not
+       started) gives the next window when windows are read as they
+       complete, and the block does that.
+     - medium
+     - Open. The read-start and posting times must be stated so that the
+       model follows the rule, also for windows read back to back after a
+       FRAME leaves.
+     - ``slip11``, which fails and is listed.
