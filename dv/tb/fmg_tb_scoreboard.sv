@@ -31,6 +31,7 @@ module fmg_tb_scoreboard
     int unsigned symbol;
     logic [63:0] start_time;
     int          frac;
+    real         delta;
     int          cfo;
     int          phase;
     bit [1:0]    ambiguous;
@@ -223,6 +224,7 @@ module fmg_tb_scoreboard
         y.symbol = number;
         y.start_time = stamp;
         y.frac = real_to_lsb(frac, 128.0);
+        y.delta = frac;
         y.cfo = real_to_lsb(cfo, 8192.0);
         y.phase = real_to_lsb(phase, 32768.0 / PI);
         y.ambiguous = 2'(ambiguous);
@@ -371,7 +373,7 @@ module fmg_tb_scoreboard
 
   // Data beats of one SYMBOL record against the model
   function automatic void check_carriers(int unsigned stream, int unsigned record, exp_symbol_t y,
-                                         string tag);
+                                         real phase_turn, real delta_turn, string tag);
     int unsigned base = out_records[stream][record].data_base;
     real sum_squares = 0.0;
     real peak = 0.0;
@@ -390,8 +392,11 @@ module fmg_tb_scoreboard
       automatic carrier_out_t c = (n % 2 == 0) ? beat.lower : beat.upper;
       automatic exp_carrier_t e = exp_carriers[stream][y.first_carrier+n];
       automatic int expected_k = n < NUM_USED / 2 ? int'(n) - 100 : int'(n) - 99;
-      automatic real error_re = real'(int'(c.value.re) - e.re);
-      automatic real error_im = real'(int'(c.value.im) - e.im);
+      automatic real turn = phase_turn + 2.0 * PI * real'(e.k) * delta_turn / 256.0;
+      automatic real model_re = real'(e.re) * $cos(turn) + real'(e.im) * $sin(turn);
+      automatic real model_im = real'(e.im) * $cos(turn) - real'(e.re) * $sin(turn);
+      automatic real error_re = real'(c.value.re) - model_re;
+      automatic real error_im = real'(c.value.im) - model_im;
       automatic real rel_expected = e.rel > 65535.0 ? 65535.0 : e.rel;
       automatic real rel_allowed = rel_expected * REL_RATIO_BOUND;
 
@@ -446,8 +451,14 @@ module fmg_tb_scoreboard
       automatic data_beat_t   beat = data_beat_t'(out_data[stream][base+worst/2]);
       automatic carrier_out_t c = (worst % 2 == 0) ? beat.lower : beat.upper;
       automatic exp_carrier_t e = exp_carriers[stream][y.first_carrier+worst];
+      automatic real turn = phase_turn + 2.0 * PI * real'(e.k) * delta_turn / 256.0;
+      automatic real model_re = real'(e.re) * $cos(turn) + real'(e.im) * $sin(turn);
+      automatic real model_im = real'(e.im) * $cos(turn) - real'(e.re) * $sin(turn);
       error($sformatf(
-            "%s: subcarrier error %0.1f LSB RMS, %0.1f LSB peak (k %0d: %0d, %0d, model %0d, %0d)",
+            {
+              "%s: subcarrier error %0.1f LSB RMS, %0.1f LSB peak ",
+              "(k %0d: %0d, %0d, model %0d, %0d, turned %0.0f, %0.0f)"
+            },
             tag,
             rms,
             peak,
@@ -455,7 +466,9 @@ module fmg_tb_scoreboard
             int'(c.value.re),
             int'(c.value.im),
             e.re,
-            e.im
+            e.im,
+            model_re,
+            model_im
             ));
     end
   endfunction
@@ -580,6 +593,18 @@ module fmg_tb_scoreboard
     end
   endfunction
 
+  // Start of the frame's section-B window, from the model's FCH window, or -1
+  function automatic longint section_b_window(int unsigned stream, exp_frame_t f);
+    for (int unsigned j = 0; j < f.num_symbols; j++) begin
+      automatic exp_symbol_t y = exp_symbols[stream][f.first_symbol+j];
+      if (y.symbol == 0 && f.cp != 0) begin
+        automatic longint fch = position_of_time(stream, y.start_time);
+        return fch < 0 ? -1 : fch - longint'(SYMBOL_LENGTH + f.cp);
+      end
+    end
+    return -1;
+  endfunction
+
   // SYMBOL records between a FRAME and the next one
   function automatic void check_symbols(int unsigned stream, int unsigned got, exp_frame_t f,
                                         bit optional, string tag);
@@ -589,6 +614,8 @@ module fmg_tb_scoreboard
     ) - position_of_time(
         stream, f.start_time
     );
+    longint window_b = section_b_window(stream, f);
+    int cfo_difference = f.cfo - int'(header.cfo);
     int unsigned last_symbol = 0;
     bit first = 1'b1;
 
@@ -600,6 +627,9 @@ module fmg_tb_scoreboard
       automatic exp_symbol_t y;
       automatic longint window;
       automatic longint model_window;
+      automatic int phase_turn;
+      automatic logic signed [15:0] phase_expected;
+      automatic logic signed [15:0] phase_error;
 
       if (record.kind == REC_FRAME) break;
       symbol = symbol_of(record);
@@ -641,14 +671,29 @@ module fmg_tb_scoreboard
         // The model's pilot signs or common phase are not defined closely enough to
         // compare, or the window belongs to a replaced frame and may use the new estimate
         symbols_ambiguous++;
+      end else if (window == model_window && window_b < 0) begin
+        error($sformatf(
+              "%s: section-B window unknown, phase and subcarriers not compared", symbol_tag));
       end else if (window == model_window) begin
         symbols_compared++;
         if (abs_diff(symbol.frac, y.frac) > FRAC_BOUND)
           error($sformatf("%s: frac %0d, model %0d", symbol_tag, int'(symbol.frac), y.frac));
-        if (angle_distance(symbol.common_phase, 16'(y.phase)) > PHASE_BOUND)
-          error($sformatf("%s: phase %0d, model %0d", symbol_tag, int'(symbol.common_phase), y.phase
+
+        // The two CFO estimates turn the window against the section-B window differently
+        phase_turn = int'(real'(cfo_difference) * real'(window - window_b) / 32.0);
+        phase_expected = 16'(y.phase + phase_turn);
+        phase_error = symbol.common_phase - phase_expected;
+        if (angle_distance(symbol.common_phase, phase_expected) > PHASE_BOUND)
+          error($sformatf(
+                "%s: phase %0d, model %0d turned to %0d by the CFO difference",
+                symbol_tag,
+                int'(symbol.common_phase),
+                y.phase,
+                int'(phase_expected)
                 ));
-        check_carriers(stream, i, y, symbol_tag);
+
+        check_carriers(stream, i, y, real'(int'(phase_error)) * PI / 32768.0,
+                       real'(int'(symbol.frac)) / 128.0 - y.delta, symbol_tag);
       end else if (abs_diff(window, model_window) <= 1 + abs_diff(start_shift, 0)) begin
         symbols_other_window++;
       end else if (y.ambiguous == 3) begin
