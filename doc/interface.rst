@@ -815,18 +815,20 @@ SYMBOL ``phase``                within 64 LSB of ``phase_m + (cfo_m - cfo) (w - 
                                 window, unless ambiguous
 SYMBOL ``frac``                 within 4 LSB when both use the same window, unless ambiguous
 equalized subcarrier            within 64 LSB RMS over a record and 256 LSB peak of the model's
-                                value times ``exp(-j (dphi + 2 pi k (frac / 128 - delta_m) / 256))``,
-                                same window, over the carriers whose model reliability is at least
-                                1.0, unless the record is ambiguous
+                                value times ``exp(-j (dphi + 2 pi k dd / 256))``, same window,
+                                over the carriers whose model reliability is at least 1.0,
+                                unless the record is ambiguous
 reliability                     within 1/8 of the model's value or 2 LSB
 =============================== =====================================================================
 
 In the phase row ``phase_m`` is the model's phase, ``cfo`` and ``cfo_m``
-are the FRAME CFO fields of the block and the model, ``w`` and ``wB`` the start indices of the symbol's
-window and of its frame's section-B window, and the sum is taken modulo
-2^16. In the subcarrier row ``dphi`` is the block's phase minus that sum
-(in radians, pi = 2^15 LSB), ``frac`` is the block's SYMBOL field and
-``delta_m`` is the model's ``delta`` in samples.
+are the FRAME CFO fields of the block and the model, ``w`` and ``wB`` the
+start indices of the symbol's window and of its frame's section-B window,
+and the sum is taken modulo 2^16. In the subcarrier row ``dphi`` is the block's phase minus that sum
+(in radians, pi = 2^15 LSB). With ``f = frac - 128 delta_m``, the block's
+SYMBOL ``frac`` less the model's ``delta`` in 1/128 sample, ``dd`` is
+``(f - 1/2) / 128`` for ``f > 1/2``, ``(f + 1/2) / 128`` for ``f < -1/2``
+and zero otherwise.
 
 Each CFO estimate derotates the symbol window and the section-B window
 that gave ``H``, so the two estimates leave common phases that part by
@@ -837,7 +839,10 @@ symbol within the CFO bound. The subcarriers carry the same turn in
 residual phase and the ``frac`` difference move them. A ``frac``
 difference of 4 LSB alone moves subcarrier 100 by 628 LSB at unit
 amplitude, which is why the model's values are turned before they are
-compared. The phase and ``frac`` keep their own bounds.
+compared. We leave out the half LSB that the rounding of ``frac`` can
+hide, because the block turns by its unrounded ``delta`` and a wrong half
+LSB moves a carrier of amplitude 2.4 at ``k = 100`` by 190 LSB. The phase
+and ``frac`` keep their own bounds.
 
 Ambiguous records
 ~~~~~~~~~~~~~~~~~
