@@ -630,6 +630,7 @@ module fmg_tb_scoreboard
       automatic int phase_turn;
       automatic logic signed [15:0] phase_expected;
       automatic logic signed [15:0] phase_error;
+      automatic real frac_turn;
 
       if (record.kind == REC_FRAME) break;
       symbol = symbol_of(record);
@@ -692,8 +693,13 @@ module fmg_tb_scoreboard
                 int'(phase_expected)
                 ));
 
-        check_carriers(stream, i, y, real'(int'(phase_error)) * PI / 32768.0,
-                       real'(int'(symbol.frac)) / 128.0 - y.delta, symbol_tag);
+        // Turn by the frac difference beyond the field's rounding only, because the block's
+        // unrounded delta can lie half an LSB from its frac
+        frac_turn = real'(int'(symbol.frac)) - 128.0 * y.delta;
+        if (abs_real(frac_turn) <= 0.5) frac_turn = 0.0;
+        else frac_turn -= frac_turn > 0.0 ? 0.5 : -0.5;
+        check_carriers(stream, i, y, real'(int'(phase_error)) * PI / 32768.0, frac_turn / 128.0,
+                       symbol_tag);
       end else if (abs_diff(window, model_window) <= 1 + abs_diff(start_shift, 0)) begin
         symbols_other_window++;
       end else if (y.ambiguous == 3) begin
