@@ -22,9 +22,11 @@ TB_FILES := fmg_tb_pkg.sv fmg_tb_channelizer.sv fmg_tb_apb_master.sv fmg_tb_dema
 	fmg_tb_scoreboard.sv fmg_tb_top.sv
 SOURCES := $(RTL_PKGS) $(RTL_UNITS) $(RTL_CHECKERS) $(addprefix $(CURDIR)/,$(TB_FILES))
 
+# Verilator 5.052 localizes a variable that a split model file still names
+# (the 8-stream 12-bit build fails to compile), so localizing is off
 VFLAGS := --binary --timing --assert -j 2 --top-module fmg_tb_top \
 	-Wno-fatal -Wno-lint -Wno-style --timescale 1ps/1ps \
-	--x-assign unique --x-initial unique
+	--x-assign unique --x-initial unique -fno-localize
 
 # Each test line: name, build, case, plusargs. The seed is the line number.
 # The list becomes make variables so that every test is a target of its own.

@@ -82,7 +82,8 @@ A test listed in `dv/known_failures.txt` is reported but does not fail
 ## Results
 
 Each figure names the command that produced it and the tree it ran on. The
-final tree is the one this README ships with.
+final tree is the one this README ships with. The test, coverage, formal,
+mutant and CI figures come from `.ci/run` on the final tree.
 
 | Figure | Target | Measured | Command |
 |---|---|---|---|
@@ -93,17 +94,17 @@ final tree is the one this README ships with.
 | Residual CFO, 10 dB | at most 2% of the spacing | SUI-3: RMS 0.429%, 99.9th percentile 2.11%, worst 3.04% over 7,980 frames. Mobile SUI-3: RMS 0.508%, 99.9th percentile 2.24%, worst 3.05% over 7,974 frames. Design and model alike. Missed per frame (known issues) | the two runs above |
 | Equalized-carrier error by level, SUI-1, 30 dB | within 64 LSB RMS and 256 LSB peak | worst record RMS and peak at 0, -9, -18, -27, -36, -45, -54 and -63 dB: 12.6/50, 10.0/34, 11.4/59, 9.1/37, 12.0/38, 15.8/115, 10.8/38 and 9.3/39 LSB. Frames were found at every level, so the sweep did not reach a level where detection stops | `make -C dv/tb test TESTS=level_sweep` |
 | Dropped samples, 32 streams at 11 Msps | none over 200 frames each | none: 32 streams at 11 Msps, 200 frames each (1,056-sample frames of preamble, FCH and one symbol at a 1/32 prefix, gaps of 700 to 763 samples), 6,400 of 6,400 frames found and matched | `dv/tb/targets.sh target_nodrop 0 9 3` |
-| Tests | all pass | 80 passed, 0 failed, with `random32` reported as the one known failure | `make test` |
-| Line and branch coverage | 90% each | 98.8% lines (643 of 651), 98.7% branches (1,232 of 1,248), 51 of 53 cover points, over the 1- and 8-stream builds | `make coverage` |
+| Tests | all pass | 83 passed, 0 failed, with `slip11` and `level_rise` reported as the two known failures | `make test` |
+| Line and branch coverage | 90% each | 98.8% lines (644 of 652), 98.8% branches (1,239 of 1,254), 52 of 53 cover points, over the 1- and 8-stream builds | `make coverage` |
 | Formal proofs | pass | 13 of 13 proofs and their four concurrent-SVA simulations (bounds in `formal/README.rst`) | `make formal` |
-| Mutants | all killed, at most two waived | 35 killed and 2 waived with their reasons, of 37 (deliberate test bugs on copies, `dv/mutants/table.rst`) | `make mutants` |
+| Mutants | all killed, at most two waived | 37 killed and 2 waived with their reasons, of 39 (deliberate test bugs on copies, `dv/mutants/table.rst`) | `make mutants` |
 | Clock at the ASAP7 slow corner, after synthesis | 425 MHz (2,353 ps), no negative slack | the full design was not synthesized again. The fine-timing engine alone, on the tree with registered metric read addresses and before the far-path scan, has a worst setup slack of -317.5 ps on 16 endpoints (was -433.8 ps) and a worst hold slack of +67.2 ps, with 420,333 cells and 77,222 um2 | the flow's `synth` step with `DESIGN_NAME=fmg_fine_timing` from `syn/config.mk`, timed by `syn/synth_timing.tcl` |
 | Layout, `fmg_ingress` at 32 streams | every net routed, no DRC, no negative slack | 2,065 cells, routed with 0 DRC violations, worst setup slack +1,313 ps, worst hold slack +0.8 ps (worst over the slow and fast corners) | `make pnr PNR_TOP=fmg_ingress PNR_PARAMS="NUM_STREAMS 32" PNR_VARIANT=pnr_ingress_s32` |
 | Layouts of small units | every net routed, no DRC, no negative slack | `fmg_ref_ram` 103 cells, setup +1,488 ps, hold +35.2 ps. One FFT SDF stage (DELAY 128) 748 cells, +1,252 / +17.0 ps. `fmg_ft_queue` 98 cells, +1,497 / +7.6 ps. `fmg_fft_reorder` 749 cells, +1,259 / +20.8 ps. All routed with 0 DRC on commit 19ca627. The slack is the worst over the slow and fast corners | `make pnr PNR_TOP=fmg_ref_ram PNR_PARAMS="" PNR_VARIANT=pnr_ref_ram CORE_UTILIZATION=20`, and likewise `PNR_TOP=fmg_fft_sdf_stage PNR_PARAMS="DELAY 128 IN_W 19 MINUS_J 0"`, `PNR_TOP=fmg_ft_queue` and `PNR_TOP=fmg_fft_reorder` |
 | RTL with the ASAP7 macro models | passes | `single_smoke` (1 stream) and `aligned32` (32 streams) pass | `make gates-macros`, `make gates-macros GATES_STREAMS=32 GATES_TEST=aligned32` |
 | Simulation speed | | 10,000 to 19,000 cycles/s a run with five runs side by side on a loaded 8-core machine | `make -C dv/tb test` (`build/tb/results.txt`) |
 | Target run time | | `target_sui3` and `target_mobile`, 40 parts (8,000 frames) each, side by side with 4 jobs each, in about 100 minutes, and `target_nodrop` 10 parts in 13 minutes with 3 jobs, on the shared 8-core machine | `dv/tb/targets.sh` |
-| CI time | half an hour | about 45 minutes on this 8-core machine with a layout running beside it: lint, elab and test 15, coverage 8, formal 2 and mutants 20 | `.ci/run` |
+| CI time | half an hour | 22 minutes on this 8-core machine with a synthesis and a layout running beside it | `.ci/run` |
 
 ## Known issues
 
@@ -191,9 +192,6 @@ test: the failing tests stay in the suite.
   in the same cycle, and the ports do not show the engine's timing needed
   to line them up. A proof on the engine alone would settle whether it can
   happen (`dv/coverage/known_shortfalls.txt`).
-- CI takes about 45 minutes against the half-hour aim. The mutants are the
-  longest part, because each runs its unit suite whole, and the front-end
-  suite runs its nine tests one after another (about 10 minutes).
 - `slip11` (250 ppm at 11 Msps, exact windows) fails: the design applies
   a slip to the window right after the one that called it, and the model
   to the window after next. The specification disagrees with itself here.
