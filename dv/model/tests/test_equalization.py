@@ -1,20 +1,10 @@
 import numpy as np
 import pytest
 
-from fmg_model import casefile, expected, frames, receiver as rx, stream as st
+from fmg_model import casefile, expected, receiver as rx, stream as st
 from fmg_model.params import FFT_SIZE, RATE_7MHZ, USED
 
 QUOTIENT_MAX = 8 - 2.0**-14
-
-
-@pytest.fixture(scope="module")
-def table():
-    return frames.preamble_table()
-
-
-@pytest.fixture(scope="module")
-def reference(table):
-    return rx.Reference(rx.table_codes_from(frames.section_b_freq(table)))
 
 
 def constant_model(re_code, im_code, reference):

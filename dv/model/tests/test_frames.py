@@ -5,11 +5,6 @@ from fmg_model import frames
 from fmg_model.params import CP_BY_PREFIX, DATA, FFT_SIZE, PILOTS, USED, bin_of
 
 
-@pytest.fixture(scope="module")
-def table():
-    return frames.preamble_table()
-
-
 def test_table_is_qpsk_on_used_subcarriers(table):
     used = table[bin_of(USED)]
     assert np.all(np.abs(used.real) == 1) and np.all(np.abs(used.imag) == 1)

@@ -5,16 +5,6 @@ from fmg_model import expected, frames, receiver as rx, stream as st
 from fmg_model.params import FFT_SIZE, RATE_7MHZ, RATE_10MHZ, USED, bin_of
 
 
-@pytest.fixture(scope="module")
-def table():
-    return frames.preamble_table()
-
-
-@pytest.fixture(scope="module")
-def reference(table):
-    return rx.Reference(rx.table_codes_from(frames.section_b_freq(table)))
-
-
 def clean_stream(table, cp, rate=RATE_7MHZ, cfo=0.0, frames_count=2, **options):
     spec = st.StreamSpec(tid=0, cp=cp, rate=rate, frames=frames_count, data_symbols=3, cfo=cfo, gap=900, seed=21, **options)
     return spec, st.build_stream(spec, table)
