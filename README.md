@@ -104,7 +104,7 @@ mutant and CI figures come from `.ci/run` on the final tree.
 | RTL with the ASAP7 macro models | passes | `single_smoke` (1 stream) and `aligned32` (32 streams) pass | `make gates-macros`, `make gates-macros GATES_STREAMS=32 GATES_TEST=aligned32` |
 | Simulation speed | | 10,000 to 19,000 cycles/s a run with five runs side by side on a loaded 8-core machine | `make -C dv/tb test` (`build/tb/results.txt`) |
 | Target run time | | `target_sui3` and `target_mobile`, 40 parts (8,000 frames) each, side by side with 4 jobs each, in about 100 minutes, and `target_nodrop` 10 parts in 13 minutes with 3 jobs, on the shared 8-core machine | `dv/tb/targets.sh` |
-| CI time | half an hour | 22 minutes on this 8-core machine with a synthesis and a layout running beside it | `.ci/run` |
+| CI time | half an hour | 21 minutes on this 8-core machine with a synthesis and a layout running beside it | `.ci/run` |
 
 ## Known issues
 
