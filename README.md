@@ -100,7 +100,7 @@ mutant and CI figures come from `.ci/run` on the final tree.
 | Mutants | all killed, at most two waived | 37 killed and 2 waived with their reasons, of 39 (deliberate test bugs on copies, `dv/mutants/table.rst`) | `make mutants` |
 | Clock at the ASAP7 slow corner, after synthesis | 425 MHz (2,353 ps), no negative slack | the full design was not synthesized again. The fine-timing engine alone, on the tree with registered metric read addresses and before the far-path scan, has a worst setup slack of -317.5 ps on 16 endpoints (was -433.8 ps) and a worst hold slack of +67.2 ps, with 420,333 cells and 77,222 um2 | the flow's `synth` step with `DESIGN_NAME=fmg_fine_timing` from `syn/config.mk`, timed by `syn/synth_timing.tcl` |
 | Layout, `fmg_ingress` at 32 streams | every net routed, no DRC, no negative slack | 2,065 cells, routed with 0 DRC violations, worst setup slack +1,313 ps, worst hold slack +0.8 ps (worst over the slow and fast corners) | `make pnr PNR_TOP=fmg_ingress PNR_PARAMS="NUM_STREAMS 32" PNR_VARIANT=pnr_ingress_s32` |
-| Layouts of small units | every net routed, no DRC, no negative slack | `fmg_ref_ram` 103 cells, setup +1,488 ps, hold +35.2 ps. One FFT SDF stage (DELAY 128) 748 cells, +1,252 / +17.0 ps. `fmg_ft_queue` 98 cells, +1,497 / +7.6 ps. `fmg_fft_reorder` 749 cells, +1,259 / +20.8 ps. All routed with 0 DRC on commit 19ca627. The slack is the worst over the slow and fast corners | `make pnr PNR_TOP=fmg_ref_ram PNR_PARAMS="" PNR_VARIANT=pnr_ref_ram CORE_UTILIZATION=20`, and likewise `PNR_TOP=fmg_fft_sdf_stage PNR_PARAMS="DELAY 128 IN_W 19 MINUS_J 0"`, `PNR_TOP=fmg_ft_queue` and `PNR_TOP=fmg_fft_reorder` |
+| Layouts of small units | every net routed, no DRC, no negative slack | `fmg_ref_ram` 103 cells, setup +1,488 ps, hold +35.2 ps. One FFT SDF stage (DELAY 128) 748 cells, +1,252 / +17.0 ps. `fmg_ft_queue` 98 cells, +1,497 / +7.6 ps. `fmg_fft_reorder` 749 cells, +1,259 / +20.8 ps. `fmg_out_buf` at 8 streams 10,478 cells (15,201 placed, 12 macros, 153 minutes of flow), +392.1 / +2.0 ps. All routed with 0 DRC on commit 19ca627. The slack is the worst over the slow and fast corners | `make pnr PNR_TOP=fmg_ref_ram PNR_PARAMS="" PNR_VARIANT=pnr_ref_ram CORE_UTILIZATION=20`, and likewise `PNR_TOP=fmg_fft_sdf_stage PNR_PARAMS="DELAY 128 IN_W 19 MINUS_J 0"`, `PNR_TOP=fmg_ft_queue`, `PNR_TOP=fmg_fft_reorder` and `PNR_TOP=fmg_out_buf PNR_PARAMS="NUM_STREAMS 8"` |
 | RTL with the ASAP7 macro models | passes | `single_smoke` (1 stream) and `aligned32` (32 streams) pass | `make gates-macros`, `make gates-macros GATES_STREAMS=32 GATES_TEST=aligned32` |
 | Simulation speed | | 10,000 to 19,000 cycles/s a run with five runs side by side on a loaded 8-core machine | `make -C dv/tb test` (`build/tb/results.txt`) |
 | Target run time | | `target_sui3` and `target_mobile`, 40 parts (8,000 frames) each, side by side with 4 jobs each, in about 100 minutes, and `target_nodrop` 10 parts in 13 minutes with 3 jobs, on the shared 8-core machine | `dv/tb/targets.sh` |
@@ -221,15 +221,15 @@ test: the failing tests stay in the suite.
 - The specification does not say whether SYMBOLS and FRAMES count a record
   or a FRAME header that a restart discards, and the testbench accepts
   either.
-- `make pnr` has laid out `fmg_ingress` (32 streams), `fmg_ref_ram`, one
-  FFT SDF stage, `fmg_fft_reorder` and `fmg_ft_queue`, all small. `fmg_cfo`
-  (21,942 cells) and `fmg_out_buf` at 8 streams (10,478 cells) reached
-  global routing but did not finish in the time available on the shared
-  machine, both with hold slack near +0.1 ps after clock-tree synthesis on
-  paths from input ports into RAM macros. `fmg_correlator` is 83,983 cells
-  even at 1 stream and `fmg_history` at 8 streams 109,933, and the channel
-  estimator and the fine-timing engine are further past what the flow
-  routes here, so they would need to be laid out by smaller sub-units.
+- `make pnr` has laid out `fmg_ingress` (32 streams), `fmg_out_buf` (8
+  streams), `fmg_ref_ram`, one FFT SDF stage, `fmg_fft_reorder` and
+  `fmg_ft_queue`. `fmg_cfo` (21,942 cells) reached global routing but did
+  not finish in the time available on the shared machine, with hold slack
+  near +0.1 ps after clock-tree synthesis on a path from an input port
+  into a RAM macro. `fmg_correlator` is 83,983 cells even at 1 stream and
+  `fmg_history` at 8 streams 109,933, and the channel estimator and the
+  fine-timing engine are further past what the flow routes here, so they
+  would need to be laid out by smaller sub-units.
 - `random32` stream 15 run alone in the 1-stream build reports one false
   detection (FALSE 1) where the model has none. It has not been traced.
 - `make gates` has not completed. The one-stream synthesis now keeps its
