@@ -149,6 +149,18 @@ a 1/4 prefix). The snapshot therefore walks a thirteenth entry in the first
 four columns and keeps the time and arrival bits of positions 768 to 771
 in registers beside the buffer.
 
+After a reset the history RAM still holds old samples, and a span close to
+a stream's first sample reads them. The history therefore reports, with
+every response, whether the stream has written 1,024 samples since reset
+(``filled``). Until it has, an index with its top bit set lies before
+sample 0. The snapshot counts, for each column, how many of its leading
+entries are such positions and writes them as zeros, time and arrival bits
+included. The engine then tests ``F`` the same way: a far ``F`` counts as
+lost whatever the history answers, and a near ``F`` takes its time
+and arrival bits from sample 0, which lies inside the span. We keep the flag
+sticky, so that the index wrap after 2^32 samples does not bring the test
+back.
+
 Budget
 ~~~~~~
 

@@ -417,6 +417,23 @@ of an echo 1 dB stronger gives ``l_pk`` near 0 and ``l_far`` near -200. The
 FRAME reports the input time of ``b0n - 200 - 320``, ``far`` is set, and
 the section-B window still starts at ``b0n - BACKOFF``.
 
+A preamble that arrives right after the global reset can put ``F`` before
+the first sample the stream processed since that reset (sample 0), because
+the far scan reaches up to 224 lags and the early reach 48 lags ahead of the
+near peak, and the reset can also cut off the start of section A. Every
+span position before sample 0 reads as a zero sample. Such an ``F`` has no
+input time, so the frame is flagged with ``lost``:
+
+* with ``far`` set, the frame is placed at ``b0n`` as when ``F`` has left
+  the history, and the fraction is the one around ``l_pk``;
+* when the near placement's ``F`` lies before sample 0, the placement
+  stands and the FRAME carries the input time of sample 0.
+
+For example, when a reset cuts the first 5 samples of section A's prefix
+and the first path is the only one, ``F`` is sample -5, and the FRAME gives
+the time of sample 0 with ``lost`` set. A restart does not do this, because
+the sample index and the history run on across it.
+
 A FRAME is released on the output exactly ``DECISION_LATENCY = 26,400``
 cycles after the arrival cycle of sample ``e``, while ``m_axis_tready`` stays
 high. The constant is derived as follows.
@@ -605,7 +622,7 @@ Bits        Field  Meaning
 36:32       metric ``min(31, floor(32 M(d_pk)))``
 31:16       frame  found frames of the stream since the global reset, before this one
 15:12       epoch  the stream's epoch when the job was posted
-11          lost   ``far`` set, but sample ``F`` had left the history, near placement
+11          lost   sample ``F`` is not in the history (it had left, or it precedes sample 0)
 10:0        0
 =========== ====== =============================================================
 

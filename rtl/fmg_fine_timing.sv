@@ -198,6 +198,9 @@ module fmg_fine_timing
   logic          [                  1:0]                start_lane_q;
   logic          [                  1:0]                end_lane_q;
   side_t                                                side_start_q;
+  logic                                                 start_before;
+  logic                                                 start_before_q;
+  logic          [            POS_W-1:0]                origin_pos;
 
   // Decision
   logic                                                 decide_start;
@@ -458,6 +461,7 @@ module fmg_fine_timing
       start_lane_q   <= '0;
       end_lane_q     <= '0;
       side_start_q   <= '0;
+      start_before_q <= 1'b0;
       start_timed_q  <= 1'b0;
       far_start_q    <= '0;
       far_read_q     <= 1'b0;
@@ -553,7 +557,8 @@ module fmg_fine_timing
               end else begin
                 body_pos_q <= (POS_W + 1)'(peak_pos_q) - (POS_W + 1)'(255) + (POS_W + 1)'(lag_q);
               end
-              start_timed_q <= 1'b0;
+              start_timed_q  <= 1'b0;
+              start_before_q <= 1'b0;
             end
             2'd1: begin
               start_pos_q <= POS_W'(body_pos_q) - POS_W'(256) - POS_W'({ctx.cp, 1'b0});
@@ -567,8 +572,9 @@ module fmg_fine_timing
               end
             end
             2'd2: begin
-              start_lane_q <= start_pos_q[1:0];
-              end_lane_q   <= end_pos_q[1:0];
+              start_lane_q   <= start_before ? origin_pos[1:0] : start_pos_q[1:0];
+              end_lane_q     <= end_pos_q[1:0];
+              start_before_q <= start_before;
             end
             default: begin
               if (!start_timed_q) begin
@@ -582,7 +588,7 @@ module fmg_fine_timing
         // The far start lies before the span: one history column holds it
         SEARCH_HISTORY: begin
           if (far_response) begin
-            if (far_age >= INDEX_W'(HIST_SPAN)) begin
+            if (far_age >= INDEX_W'(HIST_SPAN) || start_before) begin
               far_lost_q     <= 1'b1;
               search_state_q <= SEARCH_SIDE;
               side_step_q    <= '0;
@@ -610,6 +616,12 @@ module fmg_fine_timing
   assign far_owns = far_read_q && !snapshot_req.valid;
   assign far_response = hist_ft_valid && far_flight_q[HIST_READ_LATENCY-1];
   assign far_age = hist_ft_rsp.written - 1'b1 - far_start_q;
+
+  // A start before the stream's first sample since reset was never written.
+  // A far one counts as lost, and a near one takes the time of sample 0,
+  // which then lies inside the span.
+  assign start_before = !ctx.filled && far_start_q[INDEX_W-1];
+  assign origin_pos = POS_W'(0) - POS_W'(ctx.base);
 
   always_comb begin
     ft_hist_req = snapshot_req;
@@ -647,7 +659,7 @@ module fmg_fine_timing
     side_word = '0;
     if (search_state_q == SEARCH_SIDE && side_step_q == 2'd2 && !start_timed_q) begin
       side_read = 1'b1;
-      side_word = WORD_W'(start_pos_q >> 2);
+      side_word = start_before ? WORD_W'(origin_pos >> 2) : WORD_W'(start_pos_q >> 2);
     end else if (search_state_q == SEARCH_SIDE && side_step_q == 2'd3) begin
       side_read = 1'b1;
       side_word = WORD_W'(end_pos_q >> 2);
@@ -672,7 +684,7 @@ module fmg_fine_timing
       .body_pos             (body_pos_q),
       .window_pos           (near_pos_q),
       .far_path             (far_q),
-      .far_lost             (far_lost_q),
+      .far_lost             (far_lost_q || start_before_q),
       .at_edge              (decide_edge),
       .mag_before           (decide_before),
       .mag_at               (decide_at),

@@ -76,6 +76,7 @@ package fmg_ft_pkg;
     logic [POS_W-1:0]   last_pos;
     logic               ref_used;
     logic [TIME_W-1:0]  latest_time;
+    logic               filled;
   } ft_ctx_t;
 
 endpackage

@@ -6,6 +6,8 @@
 // columns, for the positions just past the buffer), drops what lies outside
 // the span or before valid_from, derotates through its NCO lane and writes
 // both the clean sample and the sample plus the scaled section-B reference.
+// Positions before the stream's first sample since reset are written as zero
+// samples with zero time and arrival bits.
 module fmg_ft_snapshot
   import fmg_pkg::*;
   import fmg_ft_pkg::*;
@@ -63,6 +65,8 @@ module fmg_ft_snapshot
     logic [HIST_COL_W-1:0] q;
     logic [INDEX_W-1:0]    index_after;
     logic [INDEX_W-1:0]    valid_gap;
+    logic [INDEX_W-1:0]    before_span;
+    logic [COUNT_W-1:0]    before_count;
   } pending_t;
 
   snap_state_e                                                    state_q;
@@ -76,6 +80,7 @@ module fmg_ft_snapshot
   logic                                                           pseudo_on_q;
   logic         [          INDEX_W-1:0]                           index_after_base_q;
   logic         [          INDEX_W-1:0]                           valid_gap_base_q;
+  logic         [          INDEX_W-1:0]                           before_base_q;
   logic signed  [          PHASE_W-1:0]                           increment_q;
 
   // Column requests
@@ -93,6 +98,7 @@ module fmg_ft_snapshot
   logic         [        BUF_LANES-1:0][    POS_W-1:0]            lane_pos_q;
   logic         [        BUF_LANES-1:0][  INDEX_W-1:0]            lane_gap_q;
   logic         [        BUF_LANES-1:0][  COUNT_W-1:0]            lane_count_q;
+  logic         [        BUF_LANES-1:0][  COUNT_W-1:0]            lane_before_q;
   logic         [        BUF_LANES-1:0]                           response_lane;
   logic signed  [          INDEX_W-1:0]                           response_span;
   logic signed  [                  7:0]                           response_entry;
@@ -149,6 +155,7 @@ module fmg_ft_snapshot
       pseudo_on_q        <= 1'b0;
       index_after_base_q <= '0;
       valid_gap_base_q   <= '0;
+      before_base_q      <= '0;
       increment_q        <= '0;
     end else begin
       unique case (state_q)
@@ -189,6 +196,7 @@ module fmg_ft_snapshot
             2'd2: begin
               index_after_base_q <= ctx_q.base + 1'b1;
               valid_gap_base_q   <= ctx_q.base - ctx_q.job.valid_from;
+              before_base_q      <= ~ctx_q.base;
               pseudo_ref_q       <= pseudo_start_q + POS_W'(ctx_q.cp);
               pseudo_end_q       <= pseudo_start_q + POS_W'(255) + POS_W'(ctx_q.cp);
             end
@@ -200,6 +208,7 @@ module fmg_ft_snapshot
         SNAP_COLUMNS: begin
           if (own_response) begin
             ctx_q.latest_time <= hist_ft_rsp.latest_time;
+            ctx_q.filled      <= hist_ft_rsp.filled;
           end
           if (drained) begin
             state_q <= SNAP_IDLE;
@@ -249,9 +258,11 @@ module fmg_ft_snapshot
       pending_q[0].q <= issue_q[HIST_COL_W-1:0];
       pending_q[0].index_after <= index_after_base_q + INDEX_W'(issue_q[HIST_COL_W-1:0]);
       pending_q[0].valid_gap <= valid_gap_base_q + INDEX_W'(issue_q[HIST_COL_W-1:0]);
+      pending_q[0].before_span <= before_base_q - INDEX_W'(issue_q[HIST_COL_W-1:0]);
       for (int stage = 1; stage < HIST_READ_LATENCY; stage++) begin
         pending_q[stage] <= pending_q[stage-1];
       end
+      pending_q[1].before_count <= leading_before(pending_q[0].before_span);
     end
   end
 
@@ -267,6 +278,20 @@ module fmg_ft_snapshot
     end
   end
 
+  // Leading entries of a column that lie before index 0. The span is the
+  // negated index after the column's first position.
+  function automatic logic [COUNT_W-1:0] leading_before(logic [INDEX_W-1:0] span);
+    logic [INDEX_W-1:0] count;
+    count = (span >> HIST_COL_W) + 1'b1;
+    if (span[INDEX_W-1]) begin
+      return '0;
+    end else if (count > INDEX_W'(ENTRIES_USED + 1)) begin
+      return COUNT_W'(ENTRIES_USED + 1);
+    end else begin
+      return COUNT_W'(count);
+    end
+  endfunction
+
   for (genvar lane = 0; lane < BUF_LANES; lane++) begin : g_response
     assign response_lane[lane] = own_response &&
         pending_q[HIST_READ_LATENCY-1].q[LANE_W-1:0] == LANE_W'(lane);
@@ -280,6 +305,7 @@ module fmg_ft_snapshot
       lane_pos_q     <= '0;
       lane_gap_q     <= '0;
       lane_count_q   <= '0;
+      lane_before_q  <= '0;
       valid_q1       <= '0;
       pos_q1         <= '0;
       sample_q1      <= '0;
@@ -293,7 +319,8 @@ module fmg_ft_snapshot
         hist_entry_t           entry;
 
         pseudo_offset = (POS_W + 1)'(lane_pos_q[lane]) - (POS_W + 1)'(pseudo_start_q);
-        in_history = entry_q[lane] >= 0 && entry_q[lane] < 8'(HIST_DEPTH);
+        in_history = entry_q[lane] >= 0 && entry_q[lane] < 8'(HIST_DEPTH) &&
+            lane_before_q[lane] == '0;
         entry = column_q[lane][entry_q[lane][HIST_DEPTH_W-1:0]];
 
         valid_q1[lane] <= lane_count_q[lane] != '0;
@@ -309,6 +336,9 @@ module fmg_ft_snapshot
           lane_pos_q[lane] <= lane_pos_q[lane] + POS_W'(HIST_COLS);
           lane_gap_q[lane] <= lane_gap_q[lane] + INDEX_W'(HIST_COLS);
           lane_count_q[lane] <= lane_count_q[lane] - 1'b1;
+          if (lane_before_q[lane] != '0) begin
+            lane_before_q[lane] <= lane_before_q[lane] - 1'b1;
+          end
         end
         if (response_lane[lane]) begin
           column_q[lane] <= hist_ft_rsp.column;
@@ -317,6 +347,8 @@ module fmg_ft_snapshot
           lane_gap_q[lane] <= pending_q[HIST_READ_LATENCY-1].valid_gap;
           lane_count_q[lane] <= COUNT_W'(ENTRIES_USED) +
               COUNT_W'(pending_q[HIST_READ_LATENCY-1].q < HIST_COL_W'(BUF_LANES));
+          lane_before_q[lane] <= hist_ft_rsp.filled ? '0 :
+              pending_q[HIST_READ_LATENCY-1].before_count;
         end
       end
     end

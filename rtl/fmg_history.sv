@@ -184,7 +184,12 @@ module fmg_history
   //
   // Both step with the write-back, so a reader that gets column A between the
   // slot's read and its write-back sees the old word with the matching count.
+  //
+  // A stream is filled once it has written HIST_SPAN samples since reset.
+  // Until then an index with its top bit set precedes the stream's first
+  // sample, and its entry still holds whatever the RAM held before.
   logic [INDEX_W-1:0] written_q    [NUM_SLOTS];
+  logic               filled_q     [NUM_SLOTS];
   logic [ TIME_W-1:0] latest_time_q[NUM_SLOTS];
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_stream
@@ -196,14 +201,19 @@ module fmg_history
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           written_q[s]     <= '0;
+          filled_q[s]      <= 1'b0;
           latest_time_q[s] <= '0;
         end else if (write_here) begin
           written_q[s]     <= written_q[s] + 1'b1;
           latest_time_q[s] <= sched_hist_write_time;
+          if (&written_q[s][HIST_COL_W+HIST_DEPTH_W-1:0]) begin
+            filled_q[s] <= 1'b1;
+          end
         end
       end
     end else begin : g_absent
       assign written_q[s]     = '0;
+      assign filled_q[s]      = 1'b0;
       assign latest_time_q[s] = '0;
     end
   end
@@ -218,8 +228,10 @@ module fmg_history
   logic [HIST_BANK_W-1:0] win_bank_q1;
   logic [HIST_BANK_W-1:0] ft_bank_q1;
   logic [    INDEX_W-1:0] win_written_q1;
+  logic                   win_filled_q1;
   logic [     TIME_W-1:0] win_latest_q1;
   logic [    INDEX_W-1:0] ft_written_q1;
+  logic                   ft_filled_q1;
   logic [     TIME_W-1:0] ft_latest_q1;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -250,11 +262,13 @@ module fmg_history
     if (hist_win_grant) begin
       win_bank_q1    <= win_bank;
       win_written_q1 <= written_q[win_hist_req.stream];
+      win_filled_q1  <= filled_q[win_hist_req.stream];
       win_latest_q1  <= latest_time_q[win_hist_req.stream];
     end
     if (hist_ft_grant) begin
       ft_bank_q1    <= ft_bank;
       ft_written_q1 <= written_q[ft_hist_req.stream];
+      ft_filled_q1  <= filled_q[ft_hist_req.stream];
       ft_latest_q1  <= latest_time_q[ft_hist_req.stream];
     end
   end
@@ -281,11 +295,13 @@ module fmg_history
     if (win_valid_q1) begin
       hist_win_rsp.column      <= unpack_column(select_bank(bank_read_word, win_bank_q1));
       hist_win_rsp.written     <= win_written_q1;
+      hist_win_rsp.filled      <= win_filled_q1;
       hist_win_rsp.latest_time <= win_latest_q1;
     end
     if (ft_valid_q1) begin
       hist_ft_rsp.column      <= unpack_column(select_bank(bank_read_word, ft_bank_q1));
       hist_ft_rsp.written     <= ft_written_q1;
+      hist_ft_rsp.filled      <= ft_filled_q1;
       hist_ft_rsp.latest_time <= ft_latest_q1;
     end
   end

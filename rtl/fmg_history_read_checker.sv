@@ -1,5 +1,5 @@
 // History entries kept by the fine-timing snapshot, checked against a shadow
-// of every sample written
+// of every sample written, and positions never written checked for zeros
 //
 // The shadow is indexed by each stream's write count modulo twice the history
 // span, so an entry the snapshot holds is still there for a few cycles after
@@ -25,7 +25,9 @@ module fmg_history_read_checker
     input logic         [BUF_LANES-1:0][COUNT_W-1:0] lane_count,
     input logic signed  [          7:0]              lane_entry     [BUF_LANES],
     input logic         [BUF_LANES-1:0][  POS_W-1:0] lane_pos,
-    input hist_column_t [BUF_LANES-1:0]              lane_column
+    input hist_column_t [BUF_LANES-1:0]              lane_column,
+    input cplx16_t      [BUF_LANES-1:0]              lane_sample,
+    input side_t        [BUF_LANES-1:0]              lane_side
 );
 
   localparam int unsigned SHADOW_DEPTH = 2 * HIST_SPAN;
@@ -75,17 +77,18 @@ module fmg_history_read_checker
   // Entries the lane writers keep
   for (genvar lane = 0; lane < BUF_LANES; lane++) begin : g_lane
     logic                      kept;
+    logic                      unwritten;
     logic        [INDEX_W-1:0] index;
     logic        [INDEX_W-1:0] age;
     hist_entry_t               entry;
     shadow_t                   expected;
 
-    // A span that starts before the stream's first sample since reset has no
-    // sample to compare there, and the snapshot keeps whatever the column
-    // held, so those positions are left out
+    // Positions before the stream's first sample since reset still hold what
+    // the RAM held, so the lane writer's output is checked there instead
     assign kept = lane_count[lane] != '0 && lane_entry[lane] >= 0 &&
         lane_entry[lane] < 8'(HIST_DEPTH) &&
         64'(age) < total[snapshot_stream];
+    assign unwritten = lane_count[lane] != '0 && 64'(age) >= total[snapshot_stream];
     assign index = snapshot_base + INDEX_W'(lane_pos[lane]);
     assign age = written[snapshot_stream] - 1'b1 - index;
     assign entry = lane_column[lane][lane_entry[lane][HIST_DEPTH_W-1:0]];
@@ -118,6 +121,18 @@ module fmg_history_read_checker
           expected.time_lo,
           expected.arrival
       );
+
+    a_unwritten_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        unwritten |=> lane_sample[lane] == '0 && lane_side[lane] == '0)
+    else
+      $error(
+          "history read: stream %0d lane %0d position before the first sample kept %0h %0h",
+          snapshot_stream,
+          lane,
+          lane_sample[lane],
+          lane_side[lane]
+      );
   end
 
 endmodule
@@ -134,5 +149,7 @@ bind fmg_ofdmrx fmg_history_read_checker #(
     .lane_count             (u_fine_timing.u_snapshot.lane_count_q),
     .lane_entry             (u_fine_timing.u_snapshot.entry_q),
     .lane_pos               (u_fine_timing.u_snapshot.lane_pos_q),
-    .lane_column            (u_fine_timing.u_snapshot.column_q)
+    .lane_column            (u_fine_timing.u_snapshot.column_q),
+    .lane_sample            (u_fine_timing.u_snapshot.sample_q1),
+    .lane_side              (u_fine_timing.u_snapshot.side_q1)
 );

@@ -325,9 +325,11 @@ package fmg_pkg;
     logic [HIST_COL_W-1:0] column;
   } hist_req_t;
 
+  // filled: the stream has written a whole history span since reset
   typedef struct packed {
     hist_column_t          column;
     logic [INDEX_W-1:0]    written;
+    logic                  filled;
     logic [TIME_W-1:0]     latest_time;
   } hist_rsp_t;
 

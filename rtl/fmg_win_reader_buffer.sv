@@ -38,7 +38,10 @@ module fmg_win_reader_buffer
     output hist_req_t             win_hist_req,
     input  logic                  hist_win_grant,
     input  logic                  hist_win_valid,
+    // Only the fine-timing snapshot uses the filled bit
+    /* verilator lint_off UNUSEDSIGNAL */
     input  hist_rsp_t             hist_win_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                  win_ref_read,
     output logic      [BIN_W-1:0] win_ref_address,
     input  cplx16_t               ref_win_data,

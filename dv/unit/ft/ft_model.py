@@ -64,6 +64,8 @@ class Stream:
     samples: np.ndarray = field(default_factory=lambda: np.zeros(0, dtype=complex))
     start_count: int = 0
     cap_count: int = 0
+    # Leading samples the history has not written since reset, index0 onwards
+    fresh: int = 0
 
 
 def preamble(rng):
@@ -225,13 +227,15 @@ def expected_decision(job, stream, ref, ref_ready=True):
                     far_frac = int(np.floor(delta * 128 + 0.5))
                     far_frac = min(max(far_frac, -64), 63)
 
+    # A start never written since reset takes the time of the stream's first sample
     def placement(lag):
         body_rel = peak - 255 + lag
         start_rel = body_rel - 256 - 2 * cp
         end_rel = body_rel + 255
+        timed_rel = max(start_rel, stream.fresh)
         return (start_rel,
                 (stream.index0 + start_rel) % INDEX_MOD,
-                (stream.time0 + start_rel * stream.time_step) % TIME_MOD,
+                (stream.time0 + timed_rel * stream.time_step) % TIME_MOD,
                 (stream.arrival0 + end_rel * stream.arrival_step + DECISION_LATENCY) % CYCLE_MOD)
 
     # With a far path the windows, and a lost start, go to the near peak
@@ -515,6 +519,67 @@ def build_far_cases(seed, worst=False):
     return jobs, streams, expected, ref
 
 
+# Streams fresh from reset: cp_sel, paths as (delay, gain), E, R, S, and the
+# position of the stream's first sample relative to the first path's preamble
+FRESH_CASES = (
+    # Preamble 2 samples after the first sample, the early reach looks before it
+    (1, ((0, 1.0),), 48, 224, 16, -2),
+    (3, ((0, 1.0),), 32, 224, 32, 0),
+    # Section A's prefix cut by the reset: the near start was never written
+    (1, ((0, 1.0),), 32, 224, 16, 5),
+    (0, ((0, 1.0),), 48, 224, 32, 40),
+    # A far first path whose start was never written, so near placement
+    (1, ((0, 0.85), (100, 1.0)), 32, 224, 16, 30),
+    (0, ((0, 0.85), (150, 1.0)), 48, 224, 32, 10),
+    # and one whose near start is before the first sample too
+    (1, ((0, 0.85), (60, 1.0)), 32, 224, 16, 80),
+    # A far first path just after the first sample, the span starts before it
+    (1, ((0, 0.85), (100, 1.0)), 32, 224, 16, -10),
+    (2, ((0, 0.85), (120, 1.0)), 24, 224, 8, -3),
+)
+
+# Leading samples before the first preamble, enough for the widest reach
+FRESH_PAD = 600
+
+
+def build_fresh_cases(seed):
+    rng = np.random.default_rng(seed)
+    section_a, section_b = preamble(rng)
+    ref = quantize(section_b * 0.5)
+    jobs, streams, expected = [], [], []
+    for number, (cp_sel, delays, early, reach, search, cut) in enumerate(FRESH_CASES):
+        cp = CP_LENGTH[cp_sel]
+        level = float(rng.uniform(0.15, 0.35))
+        cfo = float(rng.uniform(-0.3, 0.3))
+        paths = [(delay, gain * np.exp(2j * np.pi * rng.uniform())) for delay, gain in delays]
+        pre = FRESH_PAD
+        fresh = pre + cut
+        samples = make_stream(rng, section_a, section_b, cp, level, paths, 25.0, cfo, pre, 0)
+        # The sample index starts at 0 on the first sample written, and what the
+        # history holds before it is left random by the testbench
+        samples[:fresh] = 0
+        index0 = (INDEX_MOD - fresh) % INDEX_MOD
+        stream = Stream(index0=index0, time0=int(rng.integers(0, 1 << 62)) * 4,
+                        time_step=int(rng.integers(1, 8)), arrival0=int(rng.integers(0, CYCLE_MOD)),
+                        arrival_step=38, samples=samples, fresh=fresh)
+        end = pre + 2 * cp + 511 + max(delay for delay, _ in delays) + int(rng.integers(-3, 4))
+        stream.start_count = end + search + 17
+        stream.cap_count = len(samples)
+        job = Job(stream=number, epoch=number % 16, predicted_end=(index0 + end) % INDEX_MOD,
+                  valid_from=0, cfo=int(round(cfo * (1 << 13))),
+                  rms_exponent=rms_exponent(samples, end, cp), cp_sel=cp_sel,
+                  thr128=int(0.4 * 65536), alpha_shift=1, pseudo_enable=1, lam=33,
+                  search_half=search, xcorr_early=early, arrival_shift=2,
+                  backoff=int(rng.integers(0, 8)), symbols=4, far_reach=reach)
+        result = expected_decision(job, stream, ref)
+        # A start before the first sample sets lost, a far one with near placement
+        job.lost_rule = int(result["found"] and result["start_rel"] < fresh)
+        jobs.append(job)
+        streams.append(stream)
+        expected.append(result)
+    return jobs, streams, expected, ref
+
+
 def write_cases(out, jobs, streams, expected, ref):
     os.makedirs(out, exist_ok=True)
     with open(os.path.join(out, "ref.txt"), "w") as handle:
@@ -530,7 +595,7 @@ def write_cases(out, jobs, streams, expected, ref):
                 f"{job.arrival_shift} {job.backoff} {job.symbols} {job.stale} "
                 f"{stream.index0} {stream.time0:x} {stream.time_step} {stream.arrival0} "
                 f"{stream.arrival_step} {len(stream.samples)} {stream.start_count} "
-                f"{stream.cap_count} {job.far_reach}\n")
+                f"{stream.cap_count} {job.far_reach} {stream.fresh}\n")
     with open(os.path.join(out, "samples.txt"), "w") as handle:
         for stream in streams:
             for value in stream.samples:
@@ -556,8 +621,12 @@ def main():
                         help="jobs served before any reference is built")
     parser.add_argument("--far", action="store_true",
                         help="first paths ahead of a stronger echo, replicas and edges")
+    parser.add_argument("--fresh", action="store_true",
+                        help="streams whose first sample since reset falls near the preamble")
     args = parser.parse_args()
-    if args.far:
+    if args.fresh:
+        jobs, streams, expected, ref = build_fresh_cases(args.seed)
+    elif args.far:
         jobs, streams, expected, ref = build_far_cases(args.seed, args.worst)
     else:
         jobs, streams, expected, ref = build_cases(args.seed, args.worst, not args.no_reference)

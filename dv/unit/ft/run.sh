@@ -53,4 +53,5 @@ run_case ft_no_reference "--seed 5 --no-reference" "+no_reference"
 run_case ft_far_paths "--far --seed 20261220" ""
 run_case ft_far_paths_3 "--far --seed 3" ""
 run_case ft_far_worst_throughput "--far --worst" ""
+run_case ft_fresh_streams "--fresh" ""
 exit $status

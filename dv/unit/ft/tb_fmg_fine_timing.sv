@@ -30,6 +30,7 @@ module tb_fmg_fine_timing;
   int stream_count[NUM_SLOTS];
   int stream_start[NUM_SLOTS];
   int stream_cap[NUM_SLOTS];
+  int stream_fresh[NUM_SLOTS];
   int stream_pushed_at[NUM_SLOTS];
   bit stream_live[NUM_SLOTS];
   cplx16_t samples[NUM_SLOTS][MAX_SAMPLES];
@@ -141,7 +142,7 @@ module tb_fmg_fine_timing;
   task automatic load_cases();
     int handle;
     int code;
-    int values[26];
+    int values[27];
     logic [TIME_W-1:0] time0;
     int re;
     int im;
@@ -164,7 +165,7 @@ module tb_fmg_fine_timing;
         code = $fscanf(handle, "%d", values[field]);
       end
       code = $fscanf(handle, "%h", time0);
-      for (int field = 19; field < 26; field++) begin
+      for (int field = 19; field < 27; field++) begin
         code = $fscanf(handle, "%d", values[field]);
       end
       job_list[job] = '0;
@@ -196,6 +197,7 @@ module tb_fmg_fine_timing;
       stream_count[values[0]] = values[22];
       stream_start[values[0]] = values[23];
       stream_cap[values[0]] = values[24];
+      stream_fresh[values[0]] = values[26];
       if (values[22] > MAX_SAMPLES) fail("stream too long");
     end
     $fclose(handle);
@@ -242,7 +244,9 @@ module tb_fmg_fine_timing;
     $fclose(handle);
   endtask
 
-  // Behavioural history: written count advances at about 11 Msps up to the cap
+  // Behavioural history: written count advances at about 11 Msps up to the cap.
+  // The first fresh samples of a stream were never written since reset, so
+  // their entries hold junk and the stream is filled only after 1,024 more.
   function automatic int written_rel(int stream);
     int advanced;
     advanced = stream_start[stream] + (int'(cycle_q) - stream_pushed_at[stream]) / ADVANCE_CYCLES;
@@ -257,6 +261,7 @@ module tb_fmg_fine_timing;
     top = written_abs - 1 - ((written_abs - 1 - INDEX_W'(column)) & INDEX_W'(HIST_COLS - 1));
     response = '0;
     response.written = written_abs;
+    response.filled = stream_fresh[stream] == 0 || written - stream_fresh[stream] >= int'(HIST_SPAN);
     response.latest_time = stream_time0[stream] +
         TIME_W'(longint'(written - 1) * longint'(stream_time_step[stream]));
     for (int entry = 0; entry < HIST_DEPTH; entry++) begin
@@ -264,7 +269,7 @@ module tb_fmg_fine_timing;
       int relative;
       index_abs = top - INDEX_W'(HIST_COLS * entry);
       relative  = int'(index_abs - stream_index0[stream]);
-      if (relative >= 0 && relative < stream_count[stream]) begin
+      if (relative >= stream_fresh[stream] && relative < stream_count[stream]) begin
         logic [TIME_W-1:0] sample_time;
         sample_time = stream_time0[stream] +
             TIME_W'(longint'(relative) * longint'(stream_time_step[stream]));
@@ -361,6 +366,7 @@ module tb_fmg_fine_timing;
         logic [CYCLE_W-1:0] release_cycle;
         logic [CYCLE_W-1:0] late_gap;
         logic late;
+        bit unwritten_start;
 
         decision = ft_all_decision;
         job = first_pending(next_job);
@@ -388,11 +394,14 @@ module tb_fmg_fine_timing;
           found_count++;
           frame_count[stream]++;
 
-          // Consistency of every found decision, whatever the peak
+          // Consistency of every found decision, whatever the peak. A start
+          // never written since reset carries the time of the first sample.
           relative = decision.start_index - stream_index0[stream];
+          unwritten_start = int'(relative) < stream_fresh[stream];
           last_index = decision.start_index + INDEX_W'(511 + 2 * cp);
-          start_time = stream_time0[stream] +
-              TIME_W'(longint'(relative) * longint'(stream_time_step[stream]));
+          start_time = stream_time0[stream] + TIME_W'(longint'(unwritten_start ? stream_fresh[stream] :
+                                                      int'(relative)) *
+                                                      longint'(stream_time_step[stream]));
           release_cycle = CYCLE_W'(stream_arrival0[stream] +
                                    int'(last_index - stream_index0[stream]) *
                                    stream_arrival_step[stream] + DECISION_LATENCY);
@@ -403,13 +412,20 @@ module tb_fmg_fine_timing;
                   INDEX_W'(job_list[job].cfg.backoff),
                 $sformatf("job %0d window index", job));
           end
-          check(!ft_out_header.header.far_lost || decision.quality.far_path, $sformatf(
-                "job %0d lost without far", job));
+          check(
+              ft_out_header.header.far_lost == unwritten_start ||
+                    (ft_out_header.header.far_lost && decision.quality.far_path),
+              $sformatf(
+              "job %0d lost %0d, start before the first sample %0d",
+              job,
+              ft_out_header.header.far_lost,
+              unwritten_start
+              ));
           check(ft_out_header.header.reserved == '0, $sformatf("job %0d reserved bits", job));
           if (decision.quality.far_path) far_count++;
           if (ft_out_header.header.far_lost) lost_count++;
           check(decision.start_time == start_time, $sformatf(
-                "job %0d start_time %h is not the time of sample %0d",
+                "job %0d start_time %h is not the time of sample %0d or the first sample",
                 job,
                 decision.start_time,
                 decision.start_index
@@ -452,7 +468,8 @@ module tb_fmg_fine_timing;
             if (ft_out_header.header.far_lost) begin
               check(exp_lost_rule[job] != 0, $sformatf("job %0d lost, expected kept", job));
               check(written_rel(stream
-                    ) - 1 - int'(exp_start_index[job] - stream_index0[stream]) >= int'(HIST_SPAN),
+                    ) - 1 - int'(exp_start_index[job] - stream_index0[stream]) >= int'(HIST_SPAN) ||
+                        int'(exp_start_index[job] - stream_index0[stream]) < stream_fresh[stream],
                     $sformatf("job %0d lost while still in the history", job));
               want_start = exp_near_start_index[job];
               want_time = exp_near_start_time[job];
