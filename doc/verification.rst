@@ -161,27 +161,21 @@ runs                72 passed, 0 failed  all pass
 The coverage runs use the 1- and 8-stream builds, so the 32-stream tests
 (``load32``, ``aligned32``, ``aligned32_far`` and ``random32``) add nothing
 to these figures. That run missed ``stale_both_in_one_cycle`` and
-``stale_slip``. The first is still missed, for this reason:
-
-============================ ===================================================================
-Cover point                  Reason
-============================ ===================================================================
-``stale_both_in_one_cycle``  no test meets a stale job and a stale decision in one cycle
-                             (``restart_all_in_job`` gives seven stale jobs and one stale
-                             decision, and ``restart_pair_in_job`` one of each, never in the
-                             same cycle)
-============================ ===================================================================
+``stale_slip``.
 
 Since that run ``restart_before_slip`` reaches ``stale_slip``. It times
 the restart from the SYMBOL header before the calling window, so the
 restart lands while the estimator works on that window and its slip leaves
 with the old epoch. This was checked in a coverage build of the 1-stream
-testbench running that test alone, and ``make coverage`` has not run again.
-We tried ``stale_both_in_one_cycle`` the same way with ``restart_pair_in_job``
-at delays of 0, 100, 200 and 300 cycles after stream 0 reads JOB. A stale
-job and a stale decision came in every run from 100 cycles on, but never in
-one cycle. A cover property on ``fmg_fine_timing`` alone in SymbiYosys would
-settle whether the two can meet at all.
+testbench running that test alone. The top-level tests never meet a stale
+job and a stale decision in one cycle, because the ports do not show the
+engine's timing closely enough to line the two up (``restart_pair_in_job``
+at delays of 0 to 300 cycles gave both in every run from 100 cycles on,
+never in one cycle). The ``ft_stale`` cover in ``formal/`` shows that the
+engine's control allows it, and the unit test ``ft_stale_both`` reaches it on
+the whole engine by sweeping the second job's arrival over 24 cycles
+(one offset meets). ``make coverage`` has not run again since either test
+was added.
 
 The remaining holes are mostly saturation and clamp arms in the fine-timing
 engine and the NCO coefficient clamp. ``build/cov/report.txt.holes``

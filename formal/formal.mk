@@ -15,6 +15,8 @@ FORMAL_PROOFS := \
   ingress:cover \
   ft_queue:prove \
   ft_queue:cover \
+  ft_stale:prove \
+  ft_stale:cover \
   fft_reorder: \
   history: \
   out_buf:stable \

@@ -105,6 +105,9 @@ add_run ft_reset_mid_traffic fine_timing +cases="$ft_cases/seed_20261220" \
   +name=ft_reset_mid_traffic +reset_after=3000
 add_run ft_no_reference fine_timing +cases="$ft_cases/no_reference" +name=ft_no_reference \
   +no_reference
+add_run ft_fresh_streams fine_timing +cases="$ft_cases/fresh" +name=ft_fresh_streams
+add_run ft_stale_both fine_timing +cases="$ft_cases/seed_20261220" +name=ft_stale_both \
+  +stale_both
 
 regs_flags="$common_flags -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0"
 for streams in 1 8 32; do
@@ -184,7 +187,8 @@ $python dv/unit/corr/corr_reference.py "$COV_BUILD/vectors/corr" >/dev/null &&
   $python dv/unit/ft/ft_model.py --seed 11 --out "$ft_cases/seed_11" >/dev/null &&
   $python dv/unit/ft/ft_model.py --worst --out "$ft_cases/worst" >/dev/null &&
   $python dv/unit/ft/ft_model.py --seed 5 --no-reference --out "$ft_cases/no_reference" \
-    >/dev/null ||
+    >/dev/null &&
+  $python dv/unit/ft/ft_model.py --fresh --out "$ft_cases/fresh" >/dev/null ||
   echo "FAIL: coverage_vectors generator failed" >>"$verdicts"
 
 # Builds, each with two compile jobs

@@ -12,7 +12,7 @@ verilator --binary --timing --assert -Wno-fatal -Wno-UNUSEDPARAM -j 2 \
   rtl/fmg_ft_queue.sv rtl/fmg_ft_ref.sv rtl/fmg_ft_snapshot.sv rtl/fmg_ft_buffer.sv \
   rtl/fmg_ft_metric.sv rtl/fmg_ft_xcorr.sv rtl/fmg_ft_far.sv rtl/fmg_ft_decide.sv rtl/fmg_fine_timing.sv \
   rtl/fmg_fine_timing_checker.sv rtl/fmg_ft_snapshot_checker.sv rtl/fmg_nco_lane_checker.sv \
-  dv/unit/ft/tb_fmg_fine_timing.sv > "$BUILD/build.log" 2>&1 || { cat "$BUILD/build.log"; exit 1; }
+  formal/ft_stale/fmg_ft_stale_formal.sv dv/unit/ft/tb_fmg_fine_timing.sv > "$BUILD/build.log" 2>&1 || { cat "$BUILD/build.log"; exit 1; }
 
 verilator --binary --timing --assert -Wno-fatal -Wno-UNUSEDPARAM -j 2 \
   --top-module tb_fmg_ft_decide -Mdir "$BUILD/obj_decide" \
@@ -54,4 +54,5 @@ run_case ft_far_paths "--far --seed 20261220" ""
 run_case ft_far_paths_3 "--far --seed 3" ""
 run_case ft_far_worst_throughput "--far --worst" ""
 run_case ft_fresh_streams "--fresh" ""
+run_case ft_stale_both "--seed 20261220" "+stale_both"
 exit $status

@@ -326,6 +326,31 @@ module tb_fmg_fine_timing;
     end
   end
 
+  // Span positions never written since reset must reach the buffer as zeros
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int lane = 0; lane < 4; lane++) begin
+        if (u_dut.u_snapshot.valid_q1[lane]) begin
+          int stream;
+          int relative;
+          stream = int'(u_dut.u_snapshot.ctx_q.job.stream);
+          relative = int'(u_dut.u_snapshot.ctx_q.base + INDEX_W'(u_dut.u_snapshot.pos_q1[lane]) -
+                          stream_index0[stream]);
+          if (relative < stream_fresh[stream]) begin
+            check(u_dut.u_snapshot.sample_q1[lane] == '0 && u_dut.u_snapshot.side_q1[lane] == '0,
+                  $sformatf(
+                  "stream %0d position %0d before the first sample kept %h %h",
+                  stream,
+                  relative - stream_fresh[stream],
+                  u_dut.u_snapshot.sample_q1[lane],
+                  u_dut.u_snapshot.side_q1[lane]
+                  ));
+          end
+        end
+      end
+    end
+  end
+
   // Decision and header checks
   int decisions;
   int decision_cycle[MAX_JOBS];
@@ -569,6 +594,84 @@ module tb_fmg_fine_timing;
     cfo_ft_valid <= 1'b0;
   endtask
 
+  // Stale job and stale decision in one cycle. Job A's stream restarts when
+  // its decision starts, and job B arrives already stale some cycles later.
+  // The offset is swept so that B's take meets A's discard, which the
+  // engine's ports cannot show, so the meeting is read from its hold flag.
+  localparam int unsigned STALE_OFFSETS = 24;
+
+  int stale_by_stream[NUM_SLOTS];
+  int meetings;
+
+  always @(posedge clk) begin
+    if (rst_n && ft_regs_count[CNT_STALE].valid) stale_by_stream[ft_regs_count[CNT_STALE].stream]++;
+    if (rst_n && u_dut.stale_hold_q) meetings++;
+  end
+
+  task automatic run_stale_both();
+    ft_job_t job_a;
+    ft_job_t job_b;
+    int stream_a;
+    int stream_b;
+
+    job_a = job_list[first_pending(0)];
+    job_b = job_list[first_pending(first_pending(0)+1)];
+    stream_a = int'(job_a.stream);
+    stream_b = int'(job_b.stream);
+    meetings = 0;
+    for (int offset = 0; offset < int'(STALE_OFFSETS); offset++) begin
+      int start_cycle;
+      stale_by_stream = '{default: 0};
+      job_a.epoch = epoch_q[stream_a];
+      job_b.epoch = epoch_q[stream_b];
+
+      @(posedge clk);
+      cfo_ft_valid <= 1'b1;
+      cfo_ft_job   <= job_a;
+      stream_pushed_at[stream_a] = int'(cycle_q) + 1;
+      stream_live[stream_a] = 1'b1;
+      @(posedge clk);
+      cfo_ft_valid <= 1'b0;
+
+      start_cycle = int'(cycle_q);
+      while (!u_dut.decide_start) begin
+        @(posedge clk);
+        if (int'(cycle_q) > start_cycle + 5000) fail("job A never reached its decision");
+      end
+      epoch_q[stream_a] <= epoch_q[stream_a] + 1'b1;
+      repeat (offset) @(posedge clk);
+      cfo_ft_valid <= 1'b1;
+      cfo_ft_job <= job_b;
+      epoch_q[stream_b] <= epoch_q[stream_b] + 1'b1;
+      @(posedge clk);
+      cfo_ft_valid <= 1'b0;
+
+      start_cycle = int'(cycle_q);
+      while (ft_regs_busy || int'(cycle_q) < start_cycle + 4) begin
+        @(posedge clk);
+        check(!ft_all_decision_valid, $sformatf("offset %0d: decision of a stale job", offset));
+        if (int'(cycle_q) > start_cycle + 5000) fail("engine still busy");
+      end
+
+      // Each discard is counted once, under its own stream
+      check(
+          stale_by_stream.sum() == 2 && stale_by_stream[stream_a] == 1 &&
+              stale_by_stream[stream_b] == 1,
+          $sformatf(
+          "offset %0d: %0d stale counts, %0d for stream %0d and %0d for stream %0d",
+          offset,
+          stale_by_stream.sum(),
+          stale_by_stream[stream_a],
+          stream_a,
+          stale_by_stream[stream_b],
+          stream_b
+          ));
+      stream_live[stream_a] = 1'b0;
+    end
+    $display("stale job and stale decision met in %0d of %0d offsets", meetings, STALE_OFFSETS);
+    check(meetings != 0, "no offset brought a stale job and a stale decision together");
+  endtask
+
   // Stale jobs: the first one restarts at once, the second once its snapshot has begun
   int stale_first;
   int stale_second;
@@ -648,6 +751,16 @@ module tb_fmg_fine_timing;
 
     if (!no_reference) drive_reference();
     repeat (10) @(posedge clk);
+
+    if ($test$plusargs("stale_both")) begin
+      stale_first  = -1;
+      stale_second = -1;
+      run_stale_both();
+      if (errors != 0) fail($sformatf("%0d errors", errors));
+      $display("PASS: %s", test_name);
+      $finish;
+    end
+
     push_cycle = int'(cycle_q);
     push_jobs();
 
