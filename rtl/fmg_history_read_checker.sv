@@ -78,17 +78,29 @@ module fmg_history_read_checker
   for (genvar lane = 0; lane < BUF_LANES; lane++) begin : g_lane
     logic                      kept;
     logic                      unwritten;
+    logic                      unwritten_q;
     logic        [INDEX_W-1:0] index;
+    logic        [INDEX_W-1:0] index_q;
+    logic signed [        7:0] entry_q;
     logic        [INDEX_W-1:0] age;
     hist_entry_t               entry;
     shadow_t                   expected;
 
-    // Positions before the stream's first sample since reset still hold what
-    // the RAM held, so the lane writer's output is checked there instead
+    // A position the shadow has no write of since reset (before the stream's
+    // first sample, not yet written, or long overwritten) still holds what
+    // the RAM held, so the lane writer's output is checked there instead. The
+    // flag is registered beside that output to keep both in one sample.
     assign kept = lane_count[lane] != '0 && lane_entry[lane] >= 0 &&
         lane_entry[lane] < 8'(HIST_DEPTH) &&
         64'(age) < total[snapshot_stream];
-    assign unwritten = lane_count[lane] != '0 && 64'(age) >= total[snapshot_stream];
+    assign unwritten = lane_count[lane] != '0 &&
+        !(expected.generation == generation && expected.index == index);
+
+    always_ff @(posedge clk) begin
+      unwritten_q <= unwritten;
+      index_q     <= index;
+      entry_q     <= lane_entry[lane];
+    end
     assign index = snapshot_base + INDEX_W'(lane_pos[lane]);
     assign age = written[snapshot_stream] - 1'b1 - index;
     assign entry = lane_column[lane][lane_entry[lane][HIST_DEPTH_W-1:0]];
@@ -124,12 +136,14 @@ module fmg_history_read_checker
 
     a_unwritten_zero :
     assert property (@(posedge clk) disable iff (!rst_n)
-        unwritten |=> lane_sample[lane] == '0 && lane_side[lane] == '0)
+        unwritten_q |-> lane_sample[lane] == '0 && lane_side[lane] == '0)
     else
       $error(
-          "history read: stream %0d lane %0d position before the first sample kept %0h %0h",
+          "history read: stream %0d lane %0d index %0h entry %0d not written, kept %0h %0h",
           snapshot_stream,
           lane,
+          index_q,
+          entry_q,
           lane_sample[lane],
           lane_side[lane]
       );
