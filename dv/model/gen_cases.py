@@ -126,6 +126,30 @@ def small_cases():
             committed=True,
         ),
         Case(
+            "first_sample_far",
+            "preambles a few samples after the first sample, behind a first path the far scan finds",
+            [
+                stream(
+                    0,
+                    cp=32,
+                    snr_db=25.0,
+                    lead=4,
+                    static_taps=((0.0, 14.0), (0.0, 1.0)),
+                    config=StreamConfig(xcorr_early=48),
+                ),
+                stream(
+                    1,
+                    cp=8,
+                    rate=RATE_10MHZ,
+                    snr_db=25.0,
+                    lead=6,
+                    static_taps=((0.0, 20.0), (0.0, 1.0)),
+                    config=StreamConfig(xcorr_early=48),
+                ),
+                stream(2, cp=16, rate=RATE_10MHZ, snr_db=25.0, lead=1, config=StreamConfig(xcorr_early=48)),
+            ],
+        ),
+        Case(
             "levels",
             "SUI-3 at 15 dB with stream levels spread over 24 dB",
             [stream(tid, sui=3, snr_db=15.0, gain=2.0 ** (-tid)) for tid in range(5)],
