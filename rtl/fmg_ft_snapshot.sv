@@ -281,14 +281,12 @@ module fmg_ft_snapshot
   // Leading entries of a column that lie before index 0. The span is the
   // negated index after the column's first position.
   function automatic logic [COUNT_W-1:0] leading_before(logic [INDEX_W-1:0] span);
-    logic [INDEX_W-1:0] count;
-    count = (span >> HIST_COL_W) + 1'b1;
     if (span[INDEX_W-1]) begin
       return '0;
-    end else if (count > INDEX_W'(ENTRIES_USED + 1)) begin
+    end else if (span >= INDEX_W'(ENTRIES_USED * HIST_COLS)) begin
       return COUNT_W'(ENTRIES_USED + 1);
     end else begin
-      return COUNT_W'(count);
+      return COUNT_W'(span[HIST_COL_W+HIST_DEPTH_W-1:HIST_COL_W]) + 1'b1;
     end
   endfunction
 
