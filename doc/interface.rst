@@ -255,10 +255,10 @@ prefix its error variance is about 2.4 times that of the lag-128 estimate,
 at a correlation of about 0.4, which puts the best linear weight near 0.13.
 
 The CFO field is ``round(e * 2^13)`` as a signed 16-bit number. The
-derotator applies ``exp(-j 2 pi e i / 256)`` to sample ``i``, with the
-phase computed from the sample's index, so windows read in any order need
-no running state. A fine-timing job counts its phase from the first sample
-of its span instead, as given under fine timing.
+derotator applies ``exp(-j 2 pi e m / 256)`` to the ``m``-th sample after
+an origin, so windows read in any order need no running state. A frame's
+windows count ``m`` from the first sample of its section-B window, as given
+under windows, and a fine-timing job from the first sample of its span.
 
 Fine timing
 ~~~~~~~~~~~
@@ -445,10 +445,15 @@ Windows
 
 After a frame is found the block reads 256-sample windows from its
 1,024-sample history of the stream, derotated with the frame's CFO: first
-the section-B window, then ``SYMBOLS`` symbol windows. The section-B window
-is read as soon as the decision exists. Symbol windows are read only after
-the stream's FRAME record has left, so a stream's FRAME always precedes its
-SYMBOL records. Among the windows that are ready, the one closest to being
+the section-B window, then ``SYMBOLS`` symbol windows. Sample ``i`` of any
+window of the frame is turned by ``-2 pi cfo (i - wB) / 2^21`` radians,
+with ``wB`` the first sample of the section-B window and ``cfo`` the FRAME
+field. We count from ``wB`` because the NCO then multiplies the CFO by a
+count of at most 65,536 samples instead of the 32-bit sample index.
+
+The section-B window is read as soon as the decision exists. Symbol
+windows are read only after the stream's FRAME record has left, so a
+stream's FRAME always precedes its SYMBOL records. Among the windows that are ready, the one closest to being
 overwritten goes first (slack ``w + 1024 - written`` in samples of its own
 stream, the lower stream on a tie). A window whose first sample has been
 overwritten is dropped, counted in ``EVICTED``, and the stream goes on with
@@ -481,10 +486,13 @@ window and can move a faded carrier by thousands of LSB.
 
 Because ``Y`` and ``H`` carry the same factor, ``Y / H``, ``rel``, ``phi``
 and ``delta`` do not depend on ``g`` while no component saturates, and no
-record field shows it. A model may leave the gain out, but it must keep the
-saturation. It clamps each component of ``r`` to ``-32768 2^-g`` to
-``32767 2^-g`` LSB before derotation, which is exactly ``v 2^-g``, and each
-component of the derotated sample to the same range. The bounds under
+record field shows it. The derotation origin is hidden the same way,
+because it turns ``H`` and every ``Y`` of the frame by one constant phase,
+and only the clamp after the derotation shows it. A model may leave the
+gain out, but it must keep the saturation. It clamps each component of
+``r`` to ``-32768 2^-g`` to ``32767 2^-g`` LSB before derotation, which is
+exactly ``v 2^-g``, and each component of the derotated sample to the same
+range. The bounds under
 accuracy then apply as they are.
 
 FFT

@@ -554,9 +554,8 @@ class StreamModel:
             first_peak_power=first_peak_power,
         )
 
-        # Derotated job buffer, zero before the correlator start. The phase
-        # starts at the span's first sample, unlike a window's, because the
-        # pseudo-path is added to these samples and sees their absolute phase.
+        # Derotated job buffer, zero before the correlator start, with the phase
+        # counted from the span's first sample.
         low = predicted_end - half - early - 511 - 2 * cp
         high = predicted_end + half + POST_MARGIN
         raw = np.zeros(high - low + 1, dtype=complex)
@@ -660,13 +659,15 @@ class StreamModel:
         decision.metric_field = int(min(31, np.floor(32 * peak_metric)))
         return decision
 
-    def window_values(self, start, field_value, gain):
+    def window_values(self, start, field_value, gain, origin):
         # The window gain is left out, so its sat16 becomes a clamp at 2^-gain of
-        # full scale, both before and after the derotation.
+        # full scale, both before and after the derotation. The phase counts from
+        # the section-B window's first sample (origin), and only the clamp after
+        # the derotation can tell.
         low = -32768 * 2.0**-gain / ONE
         high = 32767 * 2.0**-gain / ONE
         raw = clamp_components(self.samples[start : start + FFT_SIZE], low, high)
-        turned = clamp_components(derotate(raw, start, field_value), low, high)
+        turned = clamp_components(derotate(raw, start - origin, field_value), low, high)
         return np.fft.fft(turned) / 16
 
     def demodulate(self, decision, frame_count):
@@ -680,7 +681,7 @@ class StreamModel:
 
         # channel estimate from section B
         table = self.reference.table
-        received = self.window_values(section_b_window, field_value, gain)
+        received = self.window_values(section_b_window, field_value, gain, section_b_window)
         estimate = np.zeros(FFT_SIZE, dtype=complex)
         for k in USED:
             if k % 2 == 0:
@@ -722,7 +723,7 @@ class StreamModel:
             start = body - cfg.backoff + (symbol + 1) * period + shift
             if start + FFT_SIZE > self.count:
                 return None
-            values = self.window_values(start, field_value, gain)
+            values = self.window_values(start, field_value, gain, section_b_window)
             raw_pilots = {p: sat8(values[bin_of(p)] / estimate[bin_of(p)]) for p in PILOTS}
             signs, others = track_signs(raw_pilots, previous_phase, alternates)
             alternates = [common_phase(raw_pilots, choice) for choice in others]

@@ -28,8 +28,8 @@ def test_window_clamp_before_derotation(reference):
     # 2 + 2j is full scale after a gain of 2, so each component stops at 32767 / 4 LSB
     model = constant_model(16384, 16384, reference)
     limit = 32767 / 4 / rx.ONE
-    unscaled = model.window_values(0, 0, 0)
-    scaled = model.window_values(0, 0, 2)
+    unscaled = model.window_values(0, 0, 0, 0)
+    scaled = model.window_values(0, 0, 2, 0)
     assert unscaled[0] == pytest.approx(16 * (2 + 2j))
     assert scaled[0] == pytest.approx(16 * limit * (1 + 1j))
     assert np.max(np.abs(scaled[1:])) < 1e-9
@@ -40,7 +40,7 @@ def test_window_clamp_after_derotation(reference):
     model = constant_model(12288, 12288, reference)
     limit = 32767 / 2 / rx.ONE
     eighth_turn = 1 << 18
-    turned = np.fft.ifft(model.window_values(0, eighth_turn, 1) * 16)
+    turned = np.fft.ifft(model.window_values(0, eighth_turn, 1, 0) * 16)
     assert np.max(turned.real) == pytest.approx(limit)
     assert np.min(turned.real) == pytest.approx(-2.0)
     assert np.min(turned.imag) == pytest.approx(-2.0)

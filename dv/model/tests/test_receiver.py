@@ -123,6 +123,35 @@ def test_job_derotation_starts_at_the_span(table, reference):
     assert later.peak_metric == pytest.approx(first.peak_metric, rel=1e-9)
 
 
+def test_window_phase_counts_from_the_section_b_window(table, reference):
+    # Symbols 20 dB above their preamble clip after the derotation, so the
+    # records show the phase origin. Moving the frame in the stream must not
+    # change them, which it would with the phase taken from the sample index.
+    spec = st.StreamSpec(tid=0, frames=1, data_symbols=3, snr_db=30.0, cfo=0.1, gain=0.25, rises_db=(24.0,), gap=900, seed=5)
+    data = st.build_stream(spec, table)
+    lead = 1280
+    moved = np.concatenate([np.zeros((lead, 2), dtype=data.codes.dtype), data.codes])
+    first = rx.StreamModel(data.codes, rx.StreamConfig(), reference, RATE_7MHZ).run().frames[0]
+    later = rx.StreamModel(moved, rx.StreamConfig(), reference, RATE_7MHZ).run().frames[0]
+    assert later.decision.cfo_field == first.decision.cfo_field != 0
+    assert later.section_b_window == first.section_b_window + lead
+    for one, other in zip(first.symbols, later.symbols):
+        assert other.window == one.window + lead
+        assert np.array_equal(other.values, one.values)
+        assert other.phase == one.phase
+
+
+def test_section_b_window_is_not_turned_at_its_first_sample(table, reference):
+    spec, data = clean_stream(table, 64, cfo=0.3, frames_count=1)
+    model = rx.StreamModel(data.codes, rx.StreamConfig(), reference, RATE_7MHZ)
+    frame = model.run().frames[0]
+    start = frame.section_b_window
+    field = frame.decision.cfo_field
+    raw = model.samples[start : start + FFT_SIZE]
+    turned = raw * np.exp(-2j * np.pi * field * np.arange(FFT_SIZE) / 2**21)
+    assert np.allclose(model.window_values(start, field, 0, start), np.fft.fft(turned) / 16)
+
+
 def test_slips_follow_a_clock_error(table, reference):
     spec = st.StreamSpec(tid=0, frames=1, data_symbols=19, snr_db=35.0, sfo_ppm=250.0, gap=900, seed=3)
     data = st.build_stream(spec, table)
