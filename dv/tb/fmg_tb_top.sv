@@ -166,9 +166,31 @@ module fmg_tb_top
     $fclose(handle);
   endfunction
 
+  // Window timing of every record, for slip-reach checks by hand
+  function automatic void write_window_log();
+    string path;
+    int    handle;
+    if (!$value$plusargs("window_log=%s", path)) return;
+    handle = $fopen(path, "w");
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      foreach (out_records[s][i]) begin
+        if (out_records[s][i].kind == REC_FRAME) begin
+          $fdisplay(handle, "FRAME %0d %0d", s, out_records[s][i].first_valid);
+        end else begin
+          automatic symbol_header_t header = symbol_header_t'(out_records[s][i].header);
+          $fdisplay(handle, "SYMBOL %0d %0d %016h %0d %0d %0d", s, int'(header.symbol),
+                    header.start_time, window_end_cycle(s, header.start_time),
+                    out_records[s][i].first_valid, int'(header.frac));
+        end
+      end
+    end
+    $fclose(handle);
+  endfunction
+
   function automatic void finish_test();
     $display("INFO: %0d cycles simulated", cycle);
     write_frame_log();
+    write_window_log();
     $finish;
   endfunction
 
