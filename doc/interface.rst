@@ -451,11 +451,16 @@ with ``wB`` the first sample of the section-B window and ``cfo`` the FRAME
 field. We count from ``wB`` because the NCO then multiplies the CFO by a
 count of at most 65,536 samples instead of the 32-bit sample index.
 
-The section-B window is read as soon as the decision exists. Symbol
-windows are read only after the stream's FRAME record has left, so a
-stream's FRAME always precedes its SYMBOL records. Among the windows that are ready, the one closest to being
-overwritten goes first (slack ``w + 1024 - written`` in samples of its own
-stream, the lower stream on a tie). A window whose first sample has been
+The section-B window is read as soon as the decision exists. A symbol
+window is *ready* once its last sample has arrived and the stream's FRAME
+record has left, so a stream's FRAME always precedes its SYMBOL records.
+The FFT takes one window at a time, for 256 cycles each. Among the windows
+that are ready, the one closest to being overwritten goes first (slack
+``w + 1024 - written`` in samples of its own stream, the lower stream on a
+tie). A window's read starts within 64 cycles after the latest of the
+arrival of its last sample, the FRAME's departure and the read start of the
+stream's previous window plus 256 cycles. It starts later only while the
+FFT reads windows of other streams. A window whose first sample has been
 overwritten is dropped, counted in ``EVICTED``, and the stream goes on with
 its next window.
 
@@ -540,34 +545,74 @@ for zero. Then, with ``Z'p = sp Zp``:
 ``delta`` is the window's timing offset in samples (positive when the window
 starts late). When ``delta > 0.5`` the stream's windows that have not been
 read yet move one sample earlier, and when ``delta < -0.5`` one sample later
-(``SLIPS`` counts them). The slip reaches the first window of the stream
-whose read has not started when the slip is posted. With the FFT not
-queueing, that is the symbol after the next one at 11 Msps and the next one
-when the channel estimator finishes before the next window is complete.
-A window read before the stream's previous slip took effect calls no slip,
-whatever its ``delta``, because its offset does not include that slip yet.
-Without this rule the window in between would call the same slip again and
-the stream would move two samples for one. Such a window, and a window
-whose slip would reach no further window of its frame, leave ``SLIPS``
-alone. Each SYMBOL record carries its own ``delta``, so a user can always
-relate the values to the window actually used.
+(``SLIPS`` counts them). The slip is posted 900 to 1,100 cycles after the
+read of its window started, and it reaches the first window of the stream
+whose read has not started by then. A window read before the stream's
+previous slip took effect calls no slip, whatever its ``delta``, because
+its offset does not include that slip yet. Without this rule a window in
+between would call the same slip again and the stream would move two
+samples for one. Such a window, and a window whose slip would reach no
+further window of its frame, leave ``SLIPS`` alone. Each SYMBOL record
+carries its own ``delta``, so a user can always relate the values to the
+window actually used.
+
+Say the slip reaches the ``L``-th window after the one that called it. A
+window read as it completes has ``L = 1``, because the next window
+completes a symbol later (at least 10,200 cycles, 264 samples at 11 Msps),
+while the slip is posted at most 1,164 cycles after the caller's last
+sample arrives. The exception is the windows that complete before the
+FRAME leaves. They are read back to back when it leaves, so a slip of one
+of them passes the others by and reaches the first window that completes
+after the slip is posted. The FRAME leaves 26,400 cycles after the last
+section-B sample, which with ``BACKOFF = 4`` and a near placement gives
+these cases.
+
+======= ====== ========================== ========================== =======
+Rate    Prefix Read when the FRAME leaves Next window completes      FCH's L
+                                          after it leaves (cycles)
+======= ====== ========================== ========================== =======
+8 Msps  1/4    FCH                        7,388                      1
+8 Msps  1/8    FCH                        3,988                      1
+8 Msps  1/16   FCH                        2,288                      1
+8 Msps  1/32   FCH                        1,438                      1
+11 Msps 1/4    FCH and symbol 1           10,536                     2
+11 Msps 1/8    FCH and symbol 1           6,827                      2
+11 Msps 1/16   FCH and symbol 1           4,973                      2
+11 Msps 1/32   FCH and symbol 1           4,045                      2
+======= ====== ========================== ========================== =======
+
+Every other window has ``L = 1``. At 8 Msps the FCH's slip is posted at
+most 1,164 cycles after the FRAME leaves, and at 11 Msps that of symbol 1
+at most 1,484 cycles after, both before the next window completes. A full
+job queue changes nothing here, because the FRAME leaves a fixed time
+after section B whatever the queue. Each step of BACKOFF above 4 moves the
+windows one sample earlier against the FRAME's departure, and a far
+placement moves them later. Windows of other streams at the FFT delay a
+read, but a window read as it completes keeps ``L = 1`` while its wait
+stays under a symbol less 1,164 cycles (9,036 cycles or 35 windows at
+11 Msps and 1/32). Other streams' windows can also come between two
+windows of a stream that are ready together, for example between the FCH
+and symbol 1 of streams aligned at 11 Msps, and then give the FCH
+``L = 1``. Where the stated times or such waits leave the order open, the
+slip may reach either window (see ambiguous records).
 
 The estimate is right while the window's true offset ``o`` (against the
 section-B window) stays within ``+/-128/176 = +/-0.727`` sample, where the
 +/-88 pair's product turns through +/-pi. Beyond that ``delta`` wraps and
-the stream loses track. Say the slip reaches the ``L``-th window after the
-one that called it. The first window past 0.5 sample calls the slip, and
-the ``L - 1`` windows after it run without the slip, each one drift further
-out. With a drift of ``r`` samples a symbol the largest offset is then
-``0.5 + L |r|``, so tracking is guaranteed, without noise, for
+the stream loses track. The first window past 0.5 sample calls the slip,
+and the ``L - 1`` windows after it run without the slip, each one drift
+further out. With a drift of ``r`` samples a symbol the largest offset is
+then ``0.5 + L |r|``, so tracking is guaranteed, without noise, for
 
 .. code-block:: text
 
    |r| < (128/176 - 1/2) / L = 5 / (22 L)   samples a symbol
 
-With ``L = 1`` that is 0.227 sample a symbol, or 710 ppm at a 1/4 prefix
-and 861 ppm at 1/32. With ``L = 2`` it is 0.114 sample a symbol, or 355 ppm
-and 430 ppm. Noise on the pilots narrows these limits.
+Only the FCH at 11 Msps has ``L = 2``, and its offset is one symbol's
+drift, so it calls a slip only at a drift above 0.5 sample a symbol, which
+is past the limit for ``L = 1`` anyway. Tracking is therefore guaranteed
+below 0.227 sample a symbol at both rates and every prefix, or 710 ppm at
+a 1/4 prefix and 861 ppm at 1/32. Noise on the pilots narrows this limit.
 
 Equalization
 ~~~~~~~~~~~~
@@ -912,6 +957,16 @@ tolerance on the window time. Only the window's order, symbol number and
 frame count are then checked. For example, a frame with a pilot at
 reliability field 1 leaves the window time of its first SYMBOL record
 defined, and of every later one ambiguous.
+
+A slip's reach can be open as well. The model takes every read start and
+posting time over its whole stated range, assuming that each FRAME leaves
+on its release cycle, and in a case with several streams it lets every
+read wait a further 256 cycles for each other stream. A window that a slip
+reaches under some of those times and not under others may come with or
+without that slip, one sample apart. Its window time must then be one of
+the two, and its record is compared in full only at the model's own
+window. When the other choice could call a slip of its own, the window
+adds 2 to the count above.
 
 A SYMBOL record of a frame that a later decision replaced is optional when
 the model finds its window not started by that decision (the FRAME has not

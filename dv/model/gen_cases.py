@@ -14,7 +14,7 @@ from fmg_model import casefile  # noqa: E402
 from fmg_model.expected import stream_records  # noqa: E402
 from fmg_model.frames import preamble_table, section_b_freq  # noqa: E402
 from fmg_model.params import CLOCK_HZ, MOBILE_DOPPLER_HZ, RATE_7MHZ, RATE_10MHZ, TIME_MASK  # noqa: E402
-from fmg_model.receiver import DECISION_LATENCY, Reference, StreamConfig, StreamModel, table_codes_from  # noqa: E402
+from fmg_model.receiver import DECISION_LATENCY, WINDOW_CYCLES, Reference, StreamConfig, StreamModel, table_codes_from  # noqa: E402
 from fmg_model.stream import StreamSpec, build_stream, ingress_accepts, interleave  # noqa: E402
 
 CP_SEL = {64: 0, 32: 1, 16: 2, 8: 3}
@@ -406,7 +406,17 @@ def generate(case, out_dir):
         kept = beats.index[mask]
         drops[spec.tid] = int(np.sum(beats.tid == spec.tid)) - len(kept)
         times = [data.time_of(index) for index in kept.tolist()]
-        model = StreamModel(data.codes[kept], item.config, reference, spec.rate, case.sample_w, next_cfg=item.next_config)
+        # Each window may also wait for one window of every other stream at the FFT
+        model = StreamModel(
+            data.codes[kept],
+            item.config,
+            reference,
+            spec.rate,
+            case.sample_w,
+            next_cfg=item.next_config,
+            arrival_cycles=beats.cycle[mask],
+            fft_wait=WINDOW_CYCLES * (len(case.streams) - 1),
+        )
         result = model.run()
         results[spec.tid] = result
         records += stream_records(spec.tid, result, times, beats.cycle[mask])

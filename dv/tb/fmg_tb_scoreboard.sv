@@ -35,6 +35,7 @@ module fmg_tb_scoreboard
     int          cfo;
     int          phase;
     bit [1:0]    ambiguous;
+    logic [63:0] alternate_time;
     int unsigned first_carrier;
     int unsigned num_carriers;
   } exp_symbol_t;
@@ -89,6 +90,7 @@ module fmg_tb_scoreboard
   int unsigned     starts_unbounded = 0;
   int unsigned     symbols_compared = 0;
   int unsigned     symbols_other_window = 0;
+  int unsigned     symbols_alternate = 0;
   int unsigned     symbols_ambiguous = 0;
   int unsigned     lows_ambiguous = 0;
   int unsigned     symbols_missing             [NUM_SLOTS];
@@ -156,6 +158,7 @@ module fmg_tb_scoreboard
     real arrival_margin;
     int unsigned settled;
     int unsigned ambiguous;
+    logic [63:0] alternate;
     int k;
     real re;
     real im;
@@ -211,7 +214,7 @@ module fmg_tb_scoreboard
         automatic exp_symbol_t y;
         code = $sscanf(
             line,
-            "SYMBOL %d %d %h %d %e %e %e %d %d",
+            "SYMBOL %d %d %h %d %e %e %e %d %d %h",
             tid,
             number,
             stamp,
@@ -220,9 +223,12 @@ module fmg_tb_scoreboard
             cfo,
             phase,
             frame,
-            ambiguous
+            ambiguous,
+            alternate
         );
-        if (code != 9 || tid >= NUM_SLOTS || exp_frames[tid].size() == 0 ||
+        // Older case files have no alternate window time
+        if (code == 9) alternate = stamp;
+        if (code < 9 || tid >= NUM_SLOTS || exp_frames[tid].size() == 0 ||
             exp_frames[tid][$].frame != frame) begin
           error($sformatf("bad SYMBOL line in %s: %s", path, line));
           continue;
@@ -234,6 +240,7 @@ module fmg_tb_scoreboard
         y.cfo = real_to_lsb(cfo, 8192.0);
         y.phase = real_to_lsb(phase, 32768.0 / PI);
         y.ambiguous = 2'(ambiguous);
+        y.alternate_time = alternate;
         y.first_carrier = exp_carriers[tid].size();
         y.num_carriers = 0;
         exp_symbols[tid].push_back(y);
@@ -459,7 +466,7 @@ module fmg_tb_scoreboard
                  e.power);
       end
     if (rms > CARRIER_RMS_BOUND || peak > CARRIER_PEAK_BOUND) begin
-      automatic data_beat_t   beat = data_beat_t'(out_data[stream][base+worst/2]);
+      automatic data_beat_t beat = data_beat_t'(out_data[stream][base+worst/2]);
       automatic carrier_out_t c = (worst % 2 == 0) ? beat.lower : beat.upper;
       automatic exp_carrier_t e = exp_carriers[stream][y.first_carrier+worst];
       automatic real turn = phase_turn + 2.0 * PI * real'(e.k) * delta_turn / 256.0;
@@ -638,6 +645,7 @@ module fmg_tb_scoreboard
       automatic exp_symbol_t y;
       automatic longint window;
       automatic longint model_window;
+      automatic longint alternate_window;
       automatic int phase_turn;
       automatic logic signed [15:0] phase_expected;
       automatic logic signed [15:0] phase_error;
@@ -677,6 +685,7 @@ module fmg_tb_scoreboard
       y = exp_symbols[stream][f.first_symbol+found];
       window = position_of_time(stream, symbol.start_time);
       model_window = position_of_time(stream, y.start_time);
+      alternate_window = position_of_time(stream, y.alternate_time);
       if (window < 0) begin
         error($sformatf("%s: window time %h was never sent", symbol_tag, symbol.start_time));
       end else if (window == model_window && y.ambiguous != 0) begin
@@ -711,7 +720,11 @@ module fmg_tb_scoreboard
         else frac_turn -= frac_turn > 0.0 ? 0.5 : -0.5;
         check_carriers(stream, i, y, real'(int'(phase_error)) * PI / 32768.0, frac_turn / 128.0,
                        symbol_tag);
-      end else if (exact_windows && start_shift == 0 && !optional && y.ambiguous != 2) begin
+      end else if (window == alternate_window && alternate_window != model_window) begin
+        // The model cannot order this window's read against a slip's posting, so the
+        // window may or may not carry that slip
+        symbols_alternate++;
+      end else if (exact_windows && start_shift == 0 && !optional && y.ambiguous < 2) begin
         error($sformatf("%s: window at sample %0d, model %0d", symbol_tag, window, model_window));
       end else if (abs_diff(window, model_window) <= 1 + abs_diff(start_shift, 0)) begin
         symbols_other_window++;

@@ -872,6 +872,14 @@ module fmg_tb_top
     return slips;
   endfunction
 
+  // A slip the block may have called otherwise leaves later window times undefined
+  function automatic bit model_windows_defined(int unsigned stream);
+    foreach (u_scoreboard.exp_symbols[stream][j]) begin
+      if (u_scoreboard.exp_symbols[stream][j].ambiguous == 3) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   function automatic int unsigned record_slips(int unsigned stream, int unsigned cp);
     int unsigned slips = 0;
     longint previous = -1;
@@ -1019,19 +1027,19 @@ module fmg_tb_top
         error($sformatf("stream %0d: restarted with a window in flight, STALE 0", s));
       if (check_slips && stream_used[s] && u_scoreboard.exp_frames[s].size() != 0) begin
         automatic int unsigned cp = u_scoreboard.exp_frames[s][0].cp;
-        $display("INFO: stream %0d slips: SLIPS %0d, records %0d, model %0d", s,
-                 counters[CNT_SLIPS], record_slips(s, cp), model_slips(s));
-        if (counters[CNT_SLIPS] != record_slips(s, cp) || record_slips(s, cp) != model_slips(s))
+        automatic bit defined = model_windows_defined(s);
+        automatic int unsigned in_records = record_slips(s, cp);
+        automatic int unsigned in_model = model_slips(s);
+        $display("INFO: stream %0d slips: SLIPS %0d, records %0d, model %0d%s", s,
+                 counters[CNT_SLIPS], in_records, in_model,
+                 defined ? "" : " (model windows not all defined, not compared)");
+        if (counters[CNT_SLIPS] != in_records || (defined && in_records != in_model))
           error($sformatf(
                 "stream %0d: SLIPS %0d, slips in the records %0d, model %0d",
                 s,
                 counters[CNT_SLIPS],
-                record_slips(
-                    s, cp
-                ),
-                model_slips(
-                    s
-                )
+                in_records,
+                in_model
                 ));
       end
       if (stream_used[s] && !disturbed) begin
@@ -1068,9 +1076,10 @@ module fmg_tb_top
         "INFO: frames matched %0d of %0d (%0d optional missed, %0d extra, %0d without a start bound, %0d cut by a restart)",
         u_scoreboard.frames_matched, required_frames, u_scoreboard.frames_optional_missed,
         u_scoreboard.frames_extra, u_scoreboard.starts_unbounded, u_scoreboard.frames_cut);
-    $display("INFO: symbols compared %0d, in another window %0d, latency checked %0d",
-             u_scoreboard.symbols_compared, u_scoreboard.symbols_other_window,
-             u_scoreboard.latency_checked);
+    $display(
+        "INFO: symbols compared %0d, in another window %0d, in the alternate window %0d, latency checked %0d",
+        u_scoreboard.symbols_compared, u_scoreboard.symbols_other_window,
+        u_scoreboard.symbols_alternate, u_scoreboard.latency_checked);
     $display("INFO: ambiguous in the model, not compared: %0d SYMBOL records, %0d low bits",
              u_scoreboard.symbols_ambiguous, u_scoreboard.lows_ambiguous);
     $display("INFO: start error max %0d, cfo error max %0d LSB, carrier error max %0.1f LSB RMS",

@@ -63,13 +63,13 @@ RECORD_FIELDS = {
         "tid", "frame", "start_time", "start_index", "frac", "cfo", "quality",
         "release", "peak_margin", "arrival_margin", "settled", "ambiguous",
     ),
-    "SYMBOL": ("tid", "symbol", "start_time", "start_index", "frac", "cfo", "phase", "frame", "ambiguous"),
+    "SYMBOL": ("tid", "symbol", "start_time", "start_index", "frac", "cfo", "phase", "frame", "ambiguous", "alternate_time"),
     "SC": ("tid", "symbol", "k", "re", "im", "rel", "power"),
 }
 
 
 def _field_text(name, value):
-    if name == "start_time":
+    if name in ("start_time", "alternate_time"):
         return _hex16(value)
     if isinstance(value, float):
         return f"{value:.9e}"
@@ -94,12 +94,14 @@ def read_records(path):
             if parts[0] == "SC":
                 record["power"] = 1.0
             for name, text in zip(RECORD_FIELDS[parts[0]], parts[1:]):
-                if name == "start_time":
+                if name in ("start_time", "alternate_time"):
                     record[name] = int(text, 16)
                 elif "." in text or "e" in text:
                     record[name] = float(text)
                 else:
                     record[name] = int(text)
+            if parts[0] == "SYMBOL":
+                record.setdefault("alternate_time", record["start_time"])
             records.append(record)
     return records
 

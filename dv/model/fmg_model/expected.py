@@ -69,6 +69,7 @@ def stream_records(tid, result, times, arrival_cycles):
             }
         )
         for symbol in frame.symbols:
+            alternate = symbol.window if symbol.alternate is None else symbol.alternate
             records.append(
                 {
                     "kind": "SYMBOL",
@@ -81,6 +82,7 @@ def stream_records(tid, result, times, arrival_cycles):
                     "phase": phase_field(symbol.phase) * np.pi / 32768,
                     "frame": frame.frame_count,
                     "ambiguous": ambiguity_field(symbol),
+                    "alternate_time": times[alternate],
                 }
             )
             re, im = carrier_field(symbol.values)

@@ -32,6 +32,10 @@ ALTERNATES_MAX = 16
 CP_BY_SEL = (64, 32, 16, 8)
 GAIN_SHIFT_MAX = 10
 QUOTIENT_MAX = 8 - 2.0**-14
+WINDOW_CYCLES = 256
+READ_START_SLACK = 64
+SLIP_POST_MIN = 900
+SLIP_POST_MAX = 1100
 
 
 @dataclass
@@ -268,6 +272,61 @@ def slip_spread(pilots, signs, others):
     return max(calls) - min(calls)
 
 
+@dataclass
+class ReadStart:
+    """Earliest, nominal and latest cycle in which a window's read may start.
+
+    The latest is the start with the FFT free plus the longest wait for
+    windows of other streams, which is added once and never carried on.
+    """
+
+    low: int
+    nominal: int
+    free: int
+    wait: int = 0
+
+    @property
+    def high(self):
+        return self.free + self.wait
+
+    def after(self, ready, leave):
+        """The read start of the stream's next window, whose last sample arrives at ready."""
+        return ReadStart(
+            low=max(ready, leave, self.low + WINDOW_CYCLES),
+            nominal=max(ready, leave, self.nominal + WINDOW_CYCLES) + READ_START_SLACK // 2,
+            free=max(ready, leave, self.free + WINDOW_CYCLES) + READ_START_SLACK,
+            wait=self.wait,
+        )
+
+
+def first_read(ready, leave, wait=0):
+    start = max(ready, leave)
+    return ReadStart(start, start + READ_START_SLACK // 2, start + READ_START_SLACK, wait)
+
+
+def slip_reach(calling, later_ready, leave):
+    """Which later window a slip of the calling window reaches: (earliest, nominal, latest).
+
+    Each is a count of windows after the caller, 1 for the next one, and
+    len(later_ready) + 1 when the slip reaches no window of the frame. The
+    slip reaches the first window whose read has not started when it is
+    posted, 900 to 1,100 cycles after the caller's read started.
+    """
+    posted = ReadStart(calling.low + SLIP_POST_MIN, calling.nominal + (SLIP_POST_MIN + SLIP_POST_MAX) // 2, calling.high + SLIP_POST_MAX)
+    none = len(later_ready) + 1
+    earliest = nominal = latest = none
+    start = calling
+    for count, ready in enumerate(later_ready, start=1):
+        start = start.after(ready, leave)
+        if earliest == none and start.high > posted.low:
+            earliest = count
+        if nominal == none and start.nominal > posted.nominal:
+            nominal = count
+        if latest == none and start.low > posted.high:
+            latest = count
+    return earliest, nominal, latest
+
+
 def parabola(c_minus, c_zero, c_plus):
     curvature = c_minus - 2 * c_zero + c_plus
     if curvature >= 0:
@@ -314,6 +373,7 @@ class SymbolResult:
     ambiguous: bool = False
     optional: bool = False
     window_free: bool = False
+    alternate: int = None
 
 
 @dataclass
@@ -339,7 +399,19 @@ class StreamResult:
 class StreamModel:
     """One stream of the block, from correlator start to its records."""
 
-    def __init__(self, codes, cfg, reference, rate, sample_w=16, slip_lag=None, job_samples=8, reentry_margin=16, next_cfg=None):
+    def __init__(
+        self,
+        codes,
+        cfg,
+        reference,
+        rate,
+        sample_w=16,
+        job_samples=8,
+        reentry_margin=16,
+        next_cfg=None,
+        arrival_cycles=None,
+        fft_wait=0,
+    ):
         reduced = keep_bits(codes, sample_w)
         self.re = reduced[:, 0]
         self.im = reduced[:, 1]
@@ -351,9 +423,17 @@ class StreamModel:
         self.rate = rate
         self.job_samples = job_samples
         self.reentry_margin = reentry_margin
-        if slip_lag is None:
-            slip_lag = 2 if rate > 10e6 else 1
-        self.slip_lag = slip_lag
+        if arrival_cycles is None:
+            arrival_cycles = np.arange(self.count, dtype=np.int64) * int(CLOCK_HZ) // int(rate)
+        self.arrival_cycles = np.asarray(arrival_cycles, dtype=np.int64)
+        self.fft_wait = fft_wait
+
+    def arrival(self, index):
+        """Case cycle in which sample index arrives, extrapolated past the last one."""
+        last = self.count - 1
+        if index <= last:
+            return int(self.arrival_cycles[index])
+        return int(self.arrival_cycles[last]) + (index - last) * int(CLOCK_HZ) // int(self.rate)
 
     # correlator over [start, stop)
     def sums(self, start, stop, lag, window):
@@ -707,12 +787,15 @@ class StreamModel:
 
         # symbols, with pilot tracking and slips
         period = FFT_SIZE + cp
+        leave = self.arrival(decision.section_b_body + 255) + DECISION_LATENCY
         shift = 0
         pending = []
         settled = 0
+        either = {}
         previous_phase = 0.0
         alternates = []
         spread = 0
+        read = None
         weak_pilot = bool(np.any(rel[bin_of(np.array(PILOTS))] < PILOT_REL_MIN))
         last_end = section_b_window + FFT_SIZE - 1
         for symbol in range(cfg.symbols):
@@ -723,6 +806,8 @@ class StreamModel:
             start = body - cfg.backoff + (symbol + 1) * period + shift
             if start + FFT_SIZE > self.count:
                 return None
+            ready = self.arrival(start + FFT_SIZE - 1)
+            read = first_read(ready, leave, self.fft_wait) if read is None else read.after(ready, leave)
             values = self.window_values(start, field_value, gain, section_b_window)
             raw_pilots = {p: sat8(values[bin_of(p)] / estimate[bin_of(p)]) for p in PILOTS}
             signs, others = track_signs(raw_pilots, previous_phase, alternates)
@@ -738,6 +823,9 @@ class StreamModel:
             k = USED.astype(float)
             correction = np.exp(-1j * (phase + 2 * np.pi * k * delta / FFT_SIZE))
             equalized = sat8(values[bin_of(USED)] / estimate[bin_of(USED)]) * correction
+            alternate = None
+            if symbol in either:
+                alternate = start + either[symbol][0]
             frame.symbols.append(
                 SymbolResult(
                     symbol=symbol,
@@ -749,21 +837,45 @@ class StreamModel:
                     rel=rel[bin_of(USED)],
                     ambiguous=ambiguous,
                     window_free=window_free,
+                    alternate=alternate,
                 )
             )
             frame.windows.append(start)
             last_end = start + FFT_SIZE - 1
             previous_phase = phase
+
+            # The later windows as they stand, for the reach of a slip from this one
+            later_ready = []
+            later_shift = shift
+            for later in range(symbol + 1, cfg.symbols):
+                later_shift += sum(step for when, step in pending if when == later)
+                last = body - cfg.backoff + (later + 1) * period + later_shift + FFT_SIZE - 1
+                later_ready.append(self.arrival(last))
+            earliest, nominal, latest = slip_reach(read, later_ready, leave)
+
             # A slip the block may call otherwise moves every later window. One
             # sample is within the window tolerance, two or more are not.
-            reaches_later = symbol + self.slip_lag < cfg.symbols
-            if reaches_later and (symbol >= settled or spread):
+            if earliest <= len(later_ready) and (symbol >= settled or spread):
                 spread += 2 if weak_pilot else slip_spread(raw_pilots, signs, others)
+
+            # Where the model cannot tell whether this window's read started
+            # before a slip was posted, the other choice could call a slip of
+            # its own, and the windows after it are no longer defined.
+            if symbol in either:
+                offset, moved = either[symbol]
+                other_delta = delta + offset
+                other_calls = {slip_call(other_delta - SLIP_MARGIN), slip_call(other_delta + SLIP_MARGIN)}
+                if (moved and symbol >= settled and abs(delta) > 0.5) or (not moved and other_calls != {0}):
+                    spread += 2
 
             # A window read before the previous slip took effect calls none
             if symbol >= settled and abs(delta) > 0.5:
-                pending.append((symbol + self.slip_lag, -1 if delta > 0 else 1))
-                settled = symbol + self.slip_lag
+                step = -1 if delta > 0 else 1
+                reach = symbol + nominal
+                pending.append((reach, step))
+                settled = reach
+                for later in range(symbol + earliest, min(symbol + latest, cfg.symbols)):
+                    either[later] = (-step, True) if later >= reach else (step, False)
 
         # search resumes once the last window is read and the FRAME has left
         release = decision.section_b_body + 255 + int(np.ceil(DECISION_LATENCY * self.rate / CLOCK_HZ))

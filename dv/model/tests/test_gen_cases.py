@@ -44,6 +44,17 @@ def test_files_agree(smoke):
     assert [record["k"] for record in carriers[:200]] == list(range(-100, 0)) + list(range(1, 101))
 
 
+def test_symbol_alternate_time(smoke, tmp_path):
+    symbols = [record for record in casefile.read_records(smoke["exp"]) if record["kind"] == "SYMBOL"]
+    assert all(record["alternate_time"] == record["start_time"] for record in symbols)
+
+    # a SYMBOL line without the field, as in older case files, has no alternate
+    path = tmp_path / "old.exp"
+    path.write_text("SYMBOL 0 1 000000000000057c 1404 -2.5e-01 -8.9e-03 -1.9e-01 0 1\n")
+    (record,) = casefile.read_records(str(path))
+    assert record["alternate_time"] == record["start_time"] == 0x57C
+
+
 def test_table_file(smoke):
     words = [int(line, 16) for line in open(smoke["table"])]
     assert len(words) == 256

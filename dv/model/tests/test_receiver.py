@@ -162,21 +162,79 @@ def test_slips_follow_a_clock_error(table, reference):
     assert np.all(np.abs([symbol.delta for symbol in frame.symbols]) < 0.75)
 
 
-def test_slips_reach_the_window_after_next_at_11_msps(table, reference):
+def slip11_frame(table, reference, **options):
     spec = st.StreamSpec(tid=0, cp=32, rate=RATE_10MHZ, frames=1, data_symbols=29, snr_db=35.0, sfo_ppm=250.0, gap=900, seed=3)
     data = st.build_stream(spec, table)
-    result = rx.StreamModel(data.codes, rx.StreamConfig(cp_sel=1, symbols=30), reference, RATE_10MHZ).run()
-    frame = result.frames[0]
+    model = rx.StreamModel(data.codes, rx.StreamConfig(cp_sel=1, symbols=30), reference, RATE_10MHZ, **options)
+    return model.run().frames[0]
+
+
+def test_slips_reach_the_next_window_at_11_msps(table, reference):
+    frame = slip11_frame(table, reference)
     steps = np.diff(frame.windows).tolist()
     calls = [k for k, symbol in enumerate(frame.symbols) if abs(symbol.delta) > 0.5]
     assert calls and set(steps) == {288, 287}
 
-    # the first call moves the window two after it, and the one in between calls nothing
-    first = calls[0]
-    assert steps[first] == 288 and steps[first + 1] == 287
-    assert first + 1 in calls
+    # every window read as it completes moves the one right after it
     moved = [k + 1 for k, step in enumerate(steps) if step == 287]
-    assert all(k - 2 in calls for k in moved)
+    assert moved == [k + 1 for k in calls if k + 1 < len(frame.windows)]
+    assert all(symbol.alternate is None for symbol in frame.symbols)
+
+
+def test_slip_reach_left_open_by_a_long_fft_wait(table, reference):
+    # A wait of 10,500 cycles lets the next window start before the slip is
+    # posted, so that window may come with or without the slip.
+    frame = slip11_frame(table, reference, fft_wait=10_500)
+    calls = [k for k, symbol in enumerate(frame.symbols) if abs(symbol.delta) > 0.5]
+    assert calls
+    for k in calls:
+        if k + 1 < len(frame.symbols):
+            after = frame.symbols[k + 1]
+            assert after.window == frame.windows[k] + 287
+            assert after.alternate == after.window + 1
+    assert sum(symbol.alternate is not None for symbol in frame.symbols) == len([k for k in calls if k + 1 < 30])
+
+
+# Read starts in cycles, 11 Msps at 1/8 (11,127 cycles a symbol)
+LEAVE_11 = 65_745
+READY_11 = [50_318, 61_445, 72_572, 83_700]
+
+
+def test_slip_reach_when_windows_are_read_as_they_complete():
+    calling = rx.first_read(READY_11[2], LEAVE_11)
+    assert rx.slip_reach(calling, READY_11[3:], LEAVE_11) == (1, 1, 1)
+
+
+def test_slip_reach_of_windows_read_at_the_frame_release():
+    # the FCH and symbol 1 complete before the FRAME leaves and are read back to back
+    fch = rx.first_read(READY_11[0], LEAVE_11)
+    assert rx.slip_reach(fch, READY_11[1:], LEAVE_11) == (2, 2, 2)
+    symbol_one = fch.after(READY_11[1], LEAVE_11)
+    assert symbol_one.low == LEAVE_11 + 256
+    assert rx.slip_reach(symbol_one, READY_11[2:], LEAVE_11) == (1, 1, 1)
+
+
+def test_slip_reach_at_8_msps_and_one_thirty_second():
+    # symbol 1 completes 27 samples (1,434 cycles) after the release
+    leave = 100_000
+    fch = rx.first_read(leave - 12_591, leave)
+    assert rx.slip_reach(fch, [leave + 1_434, leave + 15_459], leave) == (1, 1, 1)
+    assert rx.slip_reach(fch, [leave + 1_100, leave + 15_125], leave) == (1, 1, 2)
+    assert rx.slip_reach(fch, [leave + 900, leave + 14_925], leave) == (1, 2, 2)
+    assert rx.slip_reach(fch, [leave + 800, leave + 14_825], leave) == (2, 2, 2)
+
+
+def test_slip_reach_with_windows_of_other_streams_ahead():
+    wait = 7 * 256
+    fch = rx.first_read(READY_11[0], LEAVE_11, wait)
+    assert rx.slip_reach(fch, READY_11[1:], LEAVE_11) == (1, 2, 2)
+
+
+def test_slip_past_the_last_window_reaches_none():
+    last = rx.first_read(READY_11[3], LEAVE_11)
+    assert rx.slip_reach(last, [], LEAVE_11) == (1, 1, 1)
+    fch = rx.first_read(READY_11[0], LEAVE_11)
+    assert rx.slip_reach(fch, READY_11[1:2], LEAVE_11) == (2, 2, 2)
 
 
 def test_register_words_match_reset_values():
