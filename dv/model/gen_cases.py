@@ -240,6 +240,20 @@ def matrix_cases():
             [stream(0, cp=32, rate=RATE_10MHZ, snr_db=30.0, frames=1, sfo_ppm=250.0, config=StreamConfig(symbols=30))],
         ),
         Case(
+            "slip_reach",
+            "an 8 Msps stream at 1/32 prefix whose FCH calls a slip while symbol 1 completes inside the slip's posting time",
+            [
+                stream(
+                    0,
+                    cp=8,
+                    snr_db=30.0,
+                    frames=1,
+                    sfo_ppm=1970.0,
+                    config=StreamConfig(symbols=8, backoff=13),
+                )
+            ],
+        ),
+        Case(
             "level_sweep",
             "SUI-1 at 30 dB with stream levels from full scale down in 9 dB steps",
             [stream(tid, sui=1, snr_db=30.0, gain=2.0 ** (-1.5 * tid), cfo=0.05 * tid) for tid in range(8)],
