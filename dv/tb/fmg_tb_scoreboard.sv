@@ -724,7 +724,7 @@ module fmg_tb_scoreboard
         // The model cannot order this window's read against a slip's posting, so the
         // window may or may not carry that slip
         symbols_alternate++;
-      end else if (exact_windows && start_shift == 0 && !optional && y.ambiguous < 2) begin
+      end else if (exact_windows && start_shift == 0 && !optional && y.ambiguous != 2) begin
         error($sformatf("%s: window at sample %0d, model %0d", symbol_tag, window, model_window));
       end else if (abs_diff(window, model_window) <= 1 + abs_diff(start_shift, 0)) begin
         symbols_other_window++;

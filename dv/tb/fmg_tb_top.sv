@@ -872,14 +872,6 @@ module fmg_tb_top
     return slips;
   endfunction
 
-  // A slip the block may have called otherwise leaves later window times undefined
-  function automatic bit model_windows_defined(int unsigned stream);
-    foreach (u_scoreboard.exp_symbols[stream][j]) begin
-      if (u_scoreboard.exp_symbols[stream][j].ambiguous == 3) return 1'b0;
-    end
-    return 1'b1;
-  endfunction
-
   function automatic int unsigned record_slips(int unsigned stream, int unsigned cp);
     int unsigned slips = 0;
     longint previous = -1;
@@ -1027,19 +1019,19 @@ module fmg_tb_top
         error($sformatf("stream %0d: restarted with a window in flight, STALE 0", s));
       if (check_slips && stream_used[s] && u_scoreboard.exp_frames[s].size() != 0) begin
         automatic int unsigned cp = u_scoreboard.exp_frames[s][0].cp;
-        automatic bit defined = model_windows_defined(s);
-        automatic int unsigned in_records = record_slips(s, cp);
-        automatic int unsigned in_model = model_slips(s);
-        $display("INFO: stream %0d slips: SLIPS %0d, records %0d, model %0d%s", s,
-                 counters[CNT_SLIPS], in_records, in_model,
-                 defined ? "" : " (model windows not all defined, not compared)");
-        if (counters[CNT_SLIPS] != in_records || (defined && in_records != in_model))
+        $display("INFO: stream %0d slips: SLIPS %0d, records %0d, model %0d", s,
+                 counters[CNT_SLIPS], record_slips(s, cp), model_slips(s));
+        if (counters[CNT_SLIPS] != record_slips(s, cp) || record_slips(s, cp) != model_slips(s))
           error($sformatf(
                 "stream %0d: SLIPS %0d, slips in the records %0d, model %0d",
                 s,
                 counters[CNT_SLIPS],
-                in_records,
-                in_model
+                record_slips(
+                    s, cp
+                ),
+                model_slips(
+                    s
+                )
                 ));
       end
       if (stream_used[s] && !disturbed) begin
