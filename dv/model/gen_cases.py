@@ -14,7 +14,7 @@ from fmg_model import casefile  # noqa: E402
 from fmg_model.expected import stream_records  # noqa: E402
 from fmg_model.frames import preamble_table, section_b_freq  # noqa: E402
 from fmg_model.params import CLOCK_HZ, MOBILE_DOPPLER_HZ, RATE_7MHZ, RATE_10MHZ, TIME_MASK  # noqa: E402
-from fmg_model.receiver import DECISION_LATENCY, Reference, StreamConfig, StreamModel, table_codes_from  # noqa: E402
+from fmg_model.receiver import DECISION_LATENCY, WINDOW_CYCLES, Reference, StreamConfig, StreamModel, table_codes_from  # noqa: E402
 from fmg_model.stream import StreamSpec, build_stream, ingress_accepts, interleave  # noqa: E402
 
 CP_SEL = {64: 0, 32: 1, 16: 2, 8: 3}
@@ -264,6 +264,20 @@ def matrix_cases():
             [stream(0, cp=32, rate=RATE_10MHZ, snr_db=30.0, frames=1, sfo_ppm=250.0, config=StreamConfig(symbols=30))],
         ),
         Case(
+            "slip_reach",
+            "an 8 Msps stream at 1/32 prefix whose FCH calls a slip while symbol 1 completes inside the slip's posting time",
+            [
+                stream(
+                    0,
+                    cp=8,
+                    snr_db=30.0,
+                    frames=1,
+                    sfo_ppm=1970.0,
+                    config=StreamConfig(symbols=8, backoff=13),
+                )
+            ],
+        ),
+        Case(
             "level_sweep",
             "SUI-1 at 30 dB with stream levels from full scale down in 9 dB steps",
             [stream(tid, sui=1, snr_db=30.0, gain=2.0 ** (-1.5 * tid), cfo=0.05 * tid) for tid in range(8)],
@@ -430,7 +444,17 @@ def generate(case, out_dir):
         kept = beats.index[mask]
         drops[spec.tid] = int(np.sum(beats.tid == spec.tid)) - len(kept)
         times = [data.time_of(index) for index in kept.tolist()]
-        model = StreamModel(data.codes[kept], item.config, reference, spec.rate, case.sample_w, next_cfg=item.next_config)
+        # Each window may also wait for one window of every other stream at the FFT
+        model = StreamModel(
+            data.codes[kept],
+            item.config,
+            reference,
+            spec.rate,
+            case.sample_w,
+            next_cfg=item.next_config,
+            arrival_cycles=beats.cycle[mask],
+            fft_wait=WINDOW_CYCLES * (len(case.streams) - 1),
+        )
         result = model.run()
         results[spec.tid] = result
         records += stream_records(spec.tid, result, times, beats.cycle[mask])
