@@ -35,6 +35,12 @@ package fmg_pkg;
   // Plateau ends after this many samples in a row below THR64
   localparam int unsigned PLATEAU_HOLD = 16;
 
+  // Search resumes this far past the start of the window that would follow
+  // a frame's last one. It covers BACKOFF (at most 63) and a delay spread up
+  // to the prefix, so no sample of the burst enters the cleared sums.
+  localparam int unsigned SEARCH_GUARD = 64;
+  localparam int unsigned SEARCH_FROM_W = 16;
+
   // Correlator sums and metric mantissas
   localparam int unsigned SUM_W = 40;
   localparam int unsigned MANT_W = 18;
@@ -354,6 +360,15 @@ package fmg_pkg;
     logic [STREAM_W-1:0]   stream;
     logic [EPOCH_W-1:0]    epoch;
   } stream_event_t;
+
+  // Last window of a frame read, with the low bits of the sample index from
+  // which the stream searches again
+  typedef struct packed {
+    logic                     valid;
+    logic [STREAM_W-1:0]      stream;
+    logic [EPOCH_W-1:0]       epoch;
+    logic [SEARCH_FROM_W-1:0] search_from;
+  } window_done_t;
 
   // Output record beat from the equalizer
   typedef struct packed {

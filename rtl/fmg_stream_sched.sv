@@ -54,12 +54,12 @@ module fmg_stream_sched
     output logic         sched_cfo_valid,
     output cfo_request_t sched_cfo_request,
 
-    input logic          ft_sched_decision_valid,
+    input logic         ft_sched_decision_valid,
     // The stream needs only the stream, epoch and found fields of a decision
     /* verilator lint_off UNUSEDSIGNAL */
-    input decision_t     ft_sched_decision,
+    input decision_t    ft_sched_decision,
     /* verilator lint_on UNUSEDSIGNAL */
-    input stream_event_t win_sched_done,
+    input window_done_t win_sched_done,
 
     output stream_state_e sched_regs_state[NUM_SLOTS],
     output logic          sched_regs_busy,
@@ -82,6 +82,7 @@ module fmg_stream_sched
   localparam int unsigned PLATEAU_W = 9;
   localparam int unsigned HOLD_W = $clog2(PLATEAU_HOLD);
   localparam logic [FILL_W-1:0] FILL_MAX = '1;
+  localparam int unsigned SEARCH_AHEAD_W = 8;
 
   // A tracking stream starts a plateau only while R128 is at least 1/16 of
   // the tracked frame's R128 at its first peak. The end of a burst leaves a
@@ -159,26 +160,27 @@ module fmg_stream_sched
   assign sched_ingress_stream = STREAM_W'(slot_stream);
 
   // Per-stream state kept in flops
-  stream_state_e                 state_q            [NUM_SLOTS];
-  logic          [  EPOCH_W-1:0] epoch_q            [NUM_SLOTS];
-  logic          [  INDEX_W-1:0] index_q            [NUM_SLOTS];
-  logic          [   FILL_W-1:0] fill_q             [NUM_SLOTS];
-  cp_sel_e                       cp_sel_q           [NUM_SLOTS];
-  logic          [NUM_SLOTS-1:0] restart_pending_q;
-  logic          [NUM_SLOTS-1:0] decision_pending_q;
-  logic          [NUM_SLOTS-1:0] decision_found_q;
-  logic          [  EPOCH_W-1:0] decision_epoch_q   [NUM_SLOTS];
-  logic          [NUM_SLOTS-1:0] done_pending_q;
-  logic          [  EPOCH_W-1:0] done_epoch_q       [NUM_SLOTS];
-  logic          [    THR_W-1:0] thr64_q            [NUM_SLOTS];
+  stream_state_e                     state_q            [NUM_SLOTS];
+  logic          [      EPOCH_W-1:0] epoch_q            [NUM_SLOTS];
+  logic          [      INDEX_W-1:0] index_q            [NUM_SLOTS];
+  logic          [       FILL_W-1:0] fill_q             [NUM_SLOTS];
+  cp_sel_e                           cp_sel_q           [NUM_SLOTS];
+  logic          [    NUM_SLOTS-1:0] restart_pending_q;
+  logic          [    NUM_SLOTS-1:0] decision_pending_q;
+  logic          [    NUM_SLOTS-1:0] decision_found_q;
+  logic          [      EPOCH_W-1:0] decision_epoch_q   [NUM_SLOTS];
+  logic          [    NUM_SLOTS-1:0] done_pending_q;
+  logic          [      EPOCH_W-1:0] done_epoch_q       [NUM_SLOTS];
+  logic          [SEARCH_FROM_W-1:0] done_from_q        [NUM_SLOTS];
+  logic          [        THR_W-1:0] thr64_q            [NUM_SLOTS];
 
   // Stage 1: slot context and posted restart
-  logic                          live_s1;
-  logic          [ STREAM_W-1:0] stream_s1;
-  logic                          enable_s1;
-  logic                          restart_s1;
-  stream_state_e                 state_s1;
-  slot_token_t                   token_s1;
+  logic                              live_s1;
+  logic          [     STREAM_W-1:0] stream_s1;
+  logic                              enable_s1;
+  logic                              restart_s1;
+  stream_state_e                     state_s1;
+  slot_token_t                       token_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -388,38 +390,51 @@ module fmg_stream_sched
   );
 
   // Stage 22: compares against the context and the correlator result
-  logic            [          6:0] cp_c;
-  logic            [  INDEX_W-1:0] post_distance_c;
-  logic            [PLATEAU_W-1:0] plateau_limit_c;
-  logic            [   FILL_W-1:0] fill_step_c;
-  logic                            decision_seen_c;
-  logic                            done_seen_c;
-  logic signed     [          5:0] rms_exponent_s23;
-  stream_context_t                 context_s23;
-  logic            [  INDEX_W-1:0] best_index_s23;
-  csum_t                           best_p64_s23;
-  csum_t                           best_p128_s23;
-  logic            [    SUM_W-1:0] best_r128_s23;
-  csum_t                           p128_s23;
-  logic                            above_s23;
-  logic                            loud_s23;
-  logic                            at_predicted_end_s23;
-  logic                            post_due_s23;
-  logic                            plateau_over_s23;
-  logic            [  INDEX_W-1:0] predicted_end_s23;
-  logic            [  INDEX_W-1:0] index_next_s23;
-  logic            [   FILL_W-1:0] fill_next_s23;
-  logic                            decision_seen_s23;
-  logic                            decision_current_s23;
-  logic                            decision_found_s23;
-  logic                            done_current_s23;
+  logic            [              6:0] cp_c;
+  logic            [      INDEX_W-1:0] post_distance_c;
+  logic            [    PLATEAU_W-1:0] plateau_limit_c;
+  logic            [       FILL_W-1:0] fill_step_c;
+  logic                                decision_seen_c;
+  logic                                done_seen_c;
+  logic            [SEARCH_FROM_W-1:0] done_gap_c;
+  logic                                done_due_c;
+  logic                                done_stale_c;
+  logic                                done_take_c;
+  logic signed     [              5:0] rms_exponent_s23;
+  stream_context_t                     context_s23;
+  logic            [      INDEX_W-1:0] best_index_s23;
+  csum_t                               best_p64_s23;
+  csum_t                               best_p128_s23;
+  logic            [        SUM_W-1:0] best_r128_s23;
+  csum_t                               p128_s23;
+  logic                                above_s23;
+  logic                                loud_s23;
+  logic                                at_predicted_end_s23;
+  logic                                post_due_s23;
+  logic                                plateau_over_s23;
+  logic            [      INDEX_W-1:0] predicted_end_s23;
+  logic            [      INDEX_W-1:0] index_next_s23;
+  logic            [       FILL_W-1:0] fill_next_s23;
+  logic                                decision_seen_s23;
+  logic                                decision_current_s23;
+  logic                                decision_found_s23;
+  logic                                done_current_s23;
 
-  assign cp_c            = cp_length(context_read.cfg.cp_sel);
+  assign cp_c = cp_length(context_read.cfg.cp_sel);
   assign post_distance_c = token_result.index - context_read.post_index;
   assign plateau_limit_c = PLATEAU_W'(256) + PLATEAU_W'({cp_c, 1'b0});
-  assign fill_step_c     = (token_result.fill == FILL_MAX) ? FILL_MAX : token_result.fill + 1'b1;
+  assign fill_step_c = (token_result.fill == FILL_MAX) ? FILL_MAX : token_result.fill + 1'b1;
   assign decision_seen_c = token_result.live && decision_pending_q[token_result.stream];
-  assign done_seen_c     = token_result.live && done_pending_q[token_result.stream];
+  assign done_seen_c = token_result.live && done_pending_q[token_result.stream];
+
+  // A window-done event waits until the stream reaches its search sample. The
+  // event comes at most SEARCH_GUARD + 64 samples early, so a gap outside 1 to
+  // 255 belongs to a late event, which is taken at once however late it is.
+  assign done_gap_c = done_from_q[token_result.stream] - token_result.index[SEARCH_FROM_W-1:0] -
+      SEARCH_FROM_W'(token_result.kept);
+  assign done_due_c = (done_gap_c[SEARCH_FROM_W-1:SEARCH_AHEAD_W] != '0) || (done_gap_c == '0);
+  assign done_stale_c = done_epoch_q[token_result.stream] != token_result.epoch;
+  assign done_take_c = done_seen_c && (done_due_c || done_stale_c);
 
   always_ff @(posedge clk) begin
     context_s23 <= context_read;
@@ -441,7 +456,7 @@ module fmg_stream_sched
     decision_seen_s23 <= decision_seen_c;
     decision_current_s23 <= (decision_epoch_q[token_result.stream] == token_result.epoch);
     decision_found_s23 <= decision_found_q[token_result.stream];
-    done_current_s23 <= done_seen_c && (done_epoch_q[token_result.stream] == token_result.epoch);
+    done_current_s23 <= done_take_c && !done_stale_c;
   end
 
   // Stage 23: state machine and write-back
@@ -600,6 +615,7 @@ module fmg_stream_sched
           decision_epoch_q[s]   <= '0;
           done_pending_q[s]     <= 1'b0;
           done_epoch_q[s]       <= '0;
+          done_from_q[s]        <= '0;
         end else begin
           enable_prev <= regs_all_enable[s];
 
@@ -621,7 +637,8 @@ module fmg_stream_sched
           if (done_here) begin
             done_pending_q[s] <= 1'b1;
             done_epoch_q[s]   <= win_sched_done.epoch;
-          end else if (take_events_here) begin
+            done_from_q[s]    <= win_sched_done.search_from;
+          end else if (take_events_here && done_take_c) begin
             done_pending_q[s] <= 1'b0;
           end
 
@@ -650,6 +667,7 @@ module fmg_stream_sched
       assign decision_epoch_q[s]   = '0;
       assign done_pending_q[s]     = 1'b0;
       assign done_epoch_q[s]       = '0;
+      assign done_from_q[s]        = '0;
     end
 
     assign sched_all_epoch[s]  = epoch_q[s];

@@ -2,25 +2,27 @@
 module fmg_stream_sched_checker
   import fmg_pkg::*;
 (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       sched_ingress_pop,
-    input logic       [ STREAM_W-1:0] sched_ingress_stream,
-    input hist_addr_t                 sched_hist_read_a,
-    input logic                       sched_read_b_valid,
-    input logic       [ STREAM_W-1:0] sched_read_b_stream,
-    input hist_addr_t                 sched_hist_write,
-    input logic                       sched_corr_valid,
-    input logic       [ STREAM_W-1:0] sched_corr_stream,
-    input logic                       corr_sched_valid,
-    input logic       [ STREAM_W-1:0] corr_sched_stream,
-    input logic                       context_write_enable,
-    input logic       [ STREAM_W-1:0] context_write_stream,
-    input logic                       sched_cfo_valid,
-    input logic       [ STREAM_W-1:0] sched_cfo_stream,
-    input logic                       ft_sched_decision_valid,
-    input logic       [ STREAM_W-1:0] ft_sched_decision_stream,
-    input logic       [NUM_SLOTS-1:0] decision_pending_q
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         sched_ingress_pop,
+    input logic         [ STREAM_W-1:0] sched_ingress_stream,
+    input hist_addr_t                   sched_hist_read_a,
+    input logic                         sched_read_b_valid,
+    input logic         [ STREAM_W-1:0] sched_read_b_stream,
+    input hist_addr_t                   sched_hist_write,
+    input logic                         sched_corr_valid,
+    input logic         [ STREAM_W-1:0] sched_corr_stream,
+    input logic                         corr_sched_valid,
+    input logic         [ STREAM_W-1:0] corr_sched_stream,
+    input logic                         context_write_enable,
+    input logic         [ STREAM_W-1:0] context_write_stream,
+    input logic                         sched_cfo_valid,
+    input logic         [ STREAM_W-1:0] sched_cfo_stream,
+    input logic                         ft_sched_decision_valid,
+    input logic         [ STREAM_W-1:0] ft_sched_decision_stream,
+    input logic         [NUM_SLOTS-1:0] decision_pending_q,
+    input window_done_t                 win_sched_done,
+    input logic         [  INDEX_W-1:0] done_stream_index
 );
 
   // Stage of each access, counted from the pop
@@ -72,6 +74,14 @@ module fmg_stream_sched_checker
       read_a_column_history[k] <= read_a_column_history[k-1];
     end
   end
+
+  // The last window is read only once its last sample is in, so its search
+  // sample is at most SEARCH_GUARD plus the largest prefix ahead
+  localparam int DONE_AHEAD_MAX = SEARCH_GUARD + 64;
+
+  logic signed [SEARCH_FROM_W-1:0] done_ahead;
+
+  assign done_ahead = win_sched_done.search_from - done_stream_index[SEARCH_FROM_W-1:0];
 
   function automatic logic in_slot(slot_t slot, logic [STREAM_W-1:0] stream);
     return slot.pop && (slot.stream == stream);
@@ -130,6 +140,10 @@ module fmg_stream_sched_checker
         !decision_pending_q[ft_sched_decision_stream];
   endproperty
 
+  property p_done_near;
+    @(posedge clk) disable iff (!rst_n) win_sched_done.valid |-> done_ahead <= DONE_AHEAD_MAX;
+  endproperty
+
   a_read_a_slot :
   assert property (p_read_a_slot)
   else $error("stream sched: read A outside its stream's slot");
@@ -166,6 +180,10 @@ module fmg_stream_sched_checker
   assert property (p_one_decision)
   else $error("stream sched: decision arrived while another one waits");
 
+  a_done_near :
+  assert property (p_done_near)
+  else $error("stream sched: window-done event too far ahead of its stream");
+
 endmodule
 
 bind fmg_stream_sched fmg_stream_sched_checker u_checker (
@@ -187,5 +205,7 @@ bind fmg_stream_sched fmg_stream_sched_checker u_checker (
     .sched_cfo_stream        (sched_cfo_request.job.stream),
     .ft_sched_decision_valid (ft_sched_decision_valid),
     .ft_sched_decision_stream(ft_sched_decision.stream),
-    .decision_pending_q      (decision_pending_q)
+    .decision_pending_q      (decision_pending_q),
+    .win_sched_done          (win_sched_done),
+    .done_stream_index       (index_q[win_sched_done.stream])
 );

@@ -42,9 +42,9 @@ module fmg_win_reader
     output fft_tag_t win_fft_tag,
     output cplx16_t  win_fft_sample,
 
-    output stream_event_t win_sched_done,
-    output logic          win_regs_busy,
-    output count_bus_t    win_regs_count
+    output window_done_t win_sched_done,
+    output logic         win_regs_busy,
+    output count_bus_t   win_regs_count
 );
 
   // Sample indices are kept modulo 2^16, far beyond the history's reach
@@ -118,6 +118,8 @@ module fmg_win_reader
   logic                                               launch_last;
   logic        [       SPAN_W-1:0]                    launch_next_start;
   logic                                               launch_slip_same;
+  logic        [SEARCH_FROM_W-1:0]                    launch_search_from;
+  logic        [SEARCH_FROM_W-1:0]                    search_from_q;
 
   logic                                               buffer_launch_valid;
   fft_tag_t                                           buffer_launch_tag;
@@ -205,6 +207,10 @@ module fmg_win_reader
   assign launch_next_start = start_q[launch_stream] + SPAN_W'(step_q[launch_stream]) +
       (launch_slip_same ? (chan_win_slip.later ? SPAN_W'(1) : '1) : '0);
 
+  // Search sample after this window, were it the last
+  assign launch_search_from = SEARCH_FROM_W'(start_q[launch_stream]) +
+      SEARCH_FROM_W'(step_q[launch_stream]) + SEARCH_FROM_W'(SEARCH_GUARD);
+
   always_comb begin
     buffer_launch_tag             = '0;
     buffer_launch_tag.stream      = launch_stream;
@@ -225,11 +231,17 @@ module fmg_win_reader
     if (!rst_n) begin
       holdoff_q       <= '0;
       build_pending_q <= 1'b0;
+      search_from_q   <= '0;
     end else begin
       if (build_launch || launch_take) begin
         holdoff_q <= HOLDOFF_W'(HOLDOFF);
       end else if (holdoff_q != '0) begin
         holdoff_q <= holdoff_q - 1'b1;
+      end
+      // The buffer fills one window at a time, so its done belongs to the
+      // latest launch
+      if (launch_window) begin
+        search_from_q <= launch_search_from;
       end
       if (regs_win_build) begin
         build_pending_q <= 1'b1;
@@ -388,6 +400,7 @@ module fmg_win_reader
       win_sched_done.valid  <= (fill_done && fill_last) || (launch_take && launch_evict && launch_last);
       win_sched_done.stream <= fill_done ? fill_stream : launch_stream;
       win_sched_done.epoch <= fill_done ? fill_epoch : epoch_q[launch_stream];
+      win_sched_done.search_from <= fill_done ? search_from_q : launch_search_from;
 
       win_regs_count <= '0;
       win_regs_count[CNT_EVICTED].valid  <= (fill_done && fill_evicted) || (launch_take && launch_evict);

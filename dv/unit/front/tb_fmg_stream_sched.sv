@@ -53,7 +53,7 @@ module tb_fmg_stream_sched
   cfo_request_t                               sched_cfo_request;
   logic                                       ft_sched_decision_valid;
   decision_t                                  ft_sched_decision;
-  stream_event_t                              win_sched_done;
+  window_done_t                               win_sched_done;
   stream_state_e                              sched_regs_state        [NUM_SLOTS];
   logic                                       sched_regs_busy;
   count_bus_t                                 sched_regs_count;
@@ -119,7 +119,7 @@ module tb_fmg_stream_sched
     logic [31:0]        restart;
     logic               decision_valid;
     decision_t          decision;
-    stream_event_t      done;
+    window_done_t       done;
   } port_record_t;
 
   port_record_t        rec             [     RING];
@@ -174,6 +174,9 @@ module tb_fmg_stream_sched
   logic                 m_restarted         [NUM_SLOTS];
   logic                 m_tracking          [NUM_SLOTS];
   logic          [39:0] m_track_r128        [NUM_SLOTS];
+  logic                 m_done_pending      [NUM_SLOTS];
+  logic          [ 3:0] m_done_epoch        [NUM_SLOTS];
+  logic          [15:0] m_done_from         [NUM_SLOTS];
 
   longint               cycle;
   longint               release_cycle;
@@ -198,6 +201,9 @@ module tb_fmg_stream_sched
   int unsigned          stat_recovered;
   int unsigned          stat_quiet;
   int unsigned          stat_back_to_track;
+  int unsigned          stat_done_exact;
+  int unsigned          stat_done_late;
+  int unsigned          stat_done_waits;
 
   function automatic port_record_t empty_record();
     port_record_t r;
@@ -352,32 +358,34 @@ module tb_fmg_stream_sched
   endfunction
 
   function automatic void process_slot(longint c0);
-    int unsigned   s;
-    port_record_t  at_pop;
-    port_record_t  at_read_a;
-    port_record_t  at_read_b;
-    port_record_t  at_corr;
-    port_record_t  at_result;
-    port_record_t  at_end;
-    logic          restart;
-    logic          enable_now;
-    logic          kept;
-    logic          flushed;
-    logic          above;
-    longint        n;
-    int unsigned   cp;
-    stream_state_e state_before;
-    logic          decision_seen;
-    decision_t     decision;
-    logic          done_seen;
-    stream_event_t done;
-    logic          post;
-    logic          count_false;
-    logic          count_stale;
-    logic          enter;
-    logic          resume;
-    cfo_request_t  job;
-    hist_entry_t   entry;
+    int unsigned          s;
+    port_record_t         at_pop;
+    port_record_t         at_read_a;
+    port_record_t         at_read_b;
+    port_record_t         at_corr;
+    port_record_t         at_result;
+    port_record_t         at_end;
+    logic                 restart;
+    logic                 enable_now;
+    logic                 kept;
+    logic                 flushed;
+    logic                 above;
+    longint               n;
+    int unsigned          cp;
+    stream_state_e        state_before;
+    logic                 decision_seen;
+    decision_t            decision;
+    logic                 done_seen;
+    window_done_t         done;
+    logic                 done_take;
+    logic          [15:0] done_gap;
+    logic                 post;
+    logic                 count_false;
+    logic                 count_stale;
+    logic                 enter;
+    logic                 resume;
+    cfo_request_t         job;
+    hist_entry_t          entry;
 
     s         = (c0 - release_cycle) % NUM_SLOTS;
     at_pop    = rec[c0%RING];
@@ -501,13 +509,37 @@ module tb_fmg_stream_sched
       end
     end
 
+    // A window-done event is held until the stream reaches its search sample
+    if (done_seen) begin
+      m_done_pending[s] = 1'b1;
+      m_done_epoch[s]   = done.epoch;
+      m_done_from[s]    = done.search_from;
+    end
+    done_take = 1'b0;
+    if (m_done_pending[s]) begin
+      done_gap = m_done_from[s] - 16'(n) - 16'(kept);
+      if (m_done_epoch[s] != m_epoch[s]) begin
+        m_done_pending[s] = 1'b0;
+      end else if (done_gap == 0 || done_gap > 16'(SEARCH_GUARD + 64)) begin
+        m_done_pending[s] = 1'b0;
+        done_take = 1'b1;
+        if (done_gap == 0) begin
+          stat_done_exact++;
+        end else begin
+          stat_done_late++;
+        end
+      end else begin
+        stat_done_waits++;
+      end
+    end
+
     // State machine
     post        = 1'b0;
     count_false = 1'b0;
     enter       = 1'b0;
     count_stale = decision_seen && !(state_before == ST_JOB && decision.epoch == m_epoch[s]);
     resume      = 1'b0;
-    if (done_seen && done.epoch == m_epoch[s]) begin
+    if (done_take) begin
       m_tracking[s] = 1'b0;
     end
     case (state_before)
@@ -525,7 +557,7 @@ module tb_fmg_stream_sched
           if (state_before == ST_TRACK) begin
             stat_track_plateaus++;
           end
-        end else if (state_before == ST_TRACK && done_seen && done.epoch == m_epoch[s]) begin
+        end else if (state_before == ST_TRACK && done_take) begin
           enter = 1'b1;
           stat_done++;
         end
@@ -658,6 +690,7 @@ module tb_fmg_stream_sched
       m_tracking[s]     = 1'b0;
       m_track_r128[s]   = '0;
       m_restarted[s]    = 1'b0;
+      m_done_pending[s] = 1'b0;
       standin_best[s]   = 0;
       standin_metric[s] = -1;
       decision_plan[s]  = '{default: '0};
@@ -679,6 +712,7 @@ module tb_fmg_stream_sched
     port_record_t r;
     int unsigned  slot;
     logic         busy;
+    int unsigned  pick;
 
     r = empty_record();
 
@@ -806,9 +840,18 @@ module tb_fmg_stream_sched
         end
       end
       if (!win_sched_done.valid && done_plan[s].active && done_plan[s].due <= cycle) begin
-        win_sched_done.valid  = 1'b1;
+        win_sched_done.valid = 1'b1;
         win_sched_done.stream = 5'(s);
-        win_sched_done.epoch  = done_plan[s].epoch;
+        win_sched_done.epoch = done_plan[s].epoch;
+        // Search samples ahead of the stream by up to the largest lead, at its
+        // next sample, just behind it and far behind it
+        pick = $urandom_range(0, 6);
+        case (pick)
+          0: win_sched_done.search_from = 16'(m_index[s] - $urandom_range(0, 80));
+          1: win_sched_done.search_from = 16'(m_index[s] - $urandom_range(300, 30000));
+          2: win_sched_done.search_from = 16'(m_index[s] + $urandom_range(0, 3));
+          default: win_sched_done.search_from = 16'(m_index[s] + $urandom_range(4, 120));
+        endcase
         if (done_plan[s].then_real) begin
           done_plan[s].then_real = 1'b0;
           done_plan[s].epoch     = done_plan[s].real_epoch;
@@ -905,6 +948,9 @@ module tb_fmg_stream_sched
     stat_recovered      = 0;
     stat_quiet          = 0;
     stat_back_to_track  = 0;
+    stat_done_exact     = 0;
+    stat_done_late      = 0;
+    stat_done_waits     = 0;
     reset_left          = 0;
     resets              = 0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
@@ -926,6 +972,9 @@ module tb_fmg_stream_sched
       m_restarted[s] = 1'b0;
       m_tracking[s] = 1'b0;
       m_track_r128[s] = '0;
+      m_done_pending[s] = 1'b0;
+      m_done_epoch[s] = '0;
+      m_done_from[s] = '0;
       standin_best[s] = 0;
       standin_metric[s] = -1;
       time_next[s] = 64'hffff_ffff_ffff_f000 + 64'(s) * 64'h100;
@@ -986,6 +1035,8 @@ module tb_fmg_stream_sched
         "plateaus while tracking %0d (%0d too quiet), frames replaced %0d, after a restart %0d",
         stat_track_plateaus, stat_quiet, stat_replaced, stat_recovered);
     $display("false decisions back to tracking %0d", stat_back_to_track);
+    $display("window-done events taken at the search sample %0d, late %0d, slots waited %0d",
+             stat_done_exact, stat_done_late, stat_done_waits);
     $display("restarts %0d disables %0d captures %0d prefix changes %0d masked %0d, %0d checks",
              stat_restarts, stat_disables, stat_captures, stat_cfg_changes, stat_masked, checks);
     check(stat_jobs > 5 && stat_found > 2 && stat_not_found > 0 && stat_done > 2, "too few frames");
@@ -993,6 +1044,8 @@ module tb_fmg_stream_sched
     check(stat_stale > 0 && stat_flushed > 0 && stat_disables > 0, "no stale or disabled case");
     check(stat_captures > 0 && stat_masked > 0, "no capture or masked tap");
     check(resets == 1, "reset in traffic not reached");
+    check(stat_done_exact > 0 && stat_done_late > 0 && stat_done_waits > 0,
+          "window-done event not taken both at and after its search sample");
     if (NUM_STREAMS > 4) begin
       check(stat_track_plateaus > 2 && stat_replaced > 0, "no frame found while tracking");
       check(stat_recovered > 0, "no frame found after a restart inside a frame");

@@ -31,7 +31,7 @@ module tb_fmg_win_reader;
   logic win_fft_inverse;
   fft_tag_t win_fft_tag;
   cplx16_t win_fft_sample;
-  stream_event_t win_sched_done;
+  window_done_t win_sched_done;
   logic win_regs_busy;
   count_bus_t win_regs_count;
 
@@ -207,6 +207,28 @@ module tb_fmg_win_reader;
   window_t build_expected[$];
   int windows_seen = 0;
   int done_seen[STREAMS];
+  int search_from_expected[STREAMS][$];
+
+  // A frame's last window of start w and prefix cp puts the search at
+  // w + 256 + cp + 64
+  function automatic int search_from_of(int last_start, int cp);
+    return last_start + 256 + cp + 64;
+  endfunction
+
+  task automatic check_search_from(int s, int value);
+    if (search_from_expected[s].size() == 0) begin
+      fail($sformatf("stream %0d window-done event not expected", s));
+    end
+    if (value != (search_from_expected[s][0] & 16'hffff)) begin
+      fail($sformatf(
+           "stream %0d searches from %0d, expected %0d",
+           s,
+           value,
+           search_from_expected[s][0] & 16'hffff
+           ));
+    end
+    void'(search_from_expected[s].pop_front());
+  endtask
   int count_evicted = 0;
   int count_stale = 0;
   int count_slips = 0;
@@ -237,7 +259,10 @@ module tb_fmg_win_reader;
       if (win_regs_count[CNT_EVICTED].valid) count_evicted++;
       if (win_regs_count[CNT_STALE].valid) count_stale++;
       if (win_regs_count[CNT_SLIPS].valid) count_slips++;
-      if (win_sched_done.valid) done_seen[win_sched_done.stream]++;
+      if (win_sched_done.valid) begin
+        done_seen[win_sched_done.stream]++;
+        check_search_from(int'(win_sched_done.stream), int'(win_sched_done.search_from));
+      end
 
       if (win_fft_first) begin
         if (position != -1) fail("first inside a window");
@@ -457,12 +482,14 @@ module tb_fmg_win_reader;
     send_slip(0, 1'b0, 0);
     expected[0].push_back(window(0, w0 + 640, w0, WIN_SYMBOL, 1, 1200, 7));
     expected[0].push_back(window(0, w0 + 960, w0, WIN_SYMBOL, 2, 1200, 7));
+    search_from_expected[0].push_back(search_from_of(w0 + 960, 64));
 
     // Stream 1: time wraps through zero, one symbol, 1/32 prefix
     w1 = written[1] - 350;
     post_decision(1, w1, 1, CP_THIRTYSECOND, -3000, 2);
     expected[1].push_back(window(1, w1, w1, WIN_PREAMBLE, 0, -3000, 2));
     expected[1].push_back(window(1, w1 + 264, w1, WIN_SYMBOL, 0, -3000, 2));
+    search_from_expected[1].push_back(search_from_of(w1 + 264, 8));
     wait_written(1, w1 + 264 + 400);
     if (fed_windows[1] != 1) begin
       fail("symbol window read before its FRAME header");
@@ -473,6 +500,7 @@ module tb_fmg_win_reader;
     w3 = written[3] - 1100;
     post_decision(3, w3, 1, CP_QUARTER, 0, 0);
     expected[3].push_back(window(3, w3 + 320, w3, WIN_SYMBOL, 0, 0, 0));
+    search_from_expected[3].push_back(search_from_of(w3 + 320, 64));
     send_header(3);
 
     // Stream 2: a restart after its section-B window, then a new frame
@@ -487,6 +515,7 @@ module tb_fmg_win_reader;
     post_decision(2, w2, 1, CP_SIXTEENTH, -800, 2);
     expected[2].push_back(window(2, w2, w2, WIN_PREAMBLE, 0, -800, 2));
     expected[2].push_back(window(2, w2 + 272, w2, WIN_SYMBOL, 0, -800, 2));
+    search_from_expected[2].push_back(search_from_of(w2 + 272, 16));
     send_header(2);
 
     // Drain
@@ -501,17 +530,21 @@ module tb_fmg_win_reader;
     w1 = written[1] - 300;
     post_decision(1, w1, 0, CP_QUARTER, 0, 4);
     expected[1].push_back(window(1, w1, w1, WIN_PREAMBLE, 0, 0, 4));
+    search_from_expected[1].push_back(search_from_of(w1, 64));
     writes_paused = 1'b1;
     repeat (10) @(negedge clk);
     w2 = written[2] - 300;
     post_decision(2, w2, 0, CP_QUARTER, 0, 3);
     expected[2].push_back(window(2, w2, w2, WIN_PREAMBLE, 0, 0, 3));
+    search_from_expected[2].push_back(search_from_of(w2, 64));
     w0 = written[0] - 300;
     post_decision(0, w0, 0, CP_QUARTER, 0, 8);
     expected[0].push_back(window(0, w0, w0, WIN_PREAMBLE, 0, 0, 8));
+    search_from_expected[0].push_back(search_from_of(w0, 64));
     w3 = written[3] - 500;
     post_decision(3, w3, 0, CP_QUARTER, 0, 1);
     expected[3].push_back(window(3, w3, w3, WIN_PREAMBLE, 0, 0, 1));
+    search_from_expected[3].push_back(search_from_of(w3, 64));
     repeat (10) @(negedge clk);
     fed_order.delete();
     grants_paused = 1'b0;
@@ -526,6 +559,7 @@ module tb_fmg_win_reader;
 
     // A window overwritten while its columns are read is dropped
     w2 = written[2] - 1015;
+    search_from_expected[2].push_back(search_from_of(w2, 64));
     post_decision(2, w2, 0, CP_QUARTER, 0, 5);
     while (!(win_hist_req.valid && win_hist_req.stream == 2 && int'(win_hist_req.column) == (w2 + 4) % 64)) begin
       @(posedge clk);
@@ -539,6 +573,16 @@ module tb_fmg_win_reader;
       fail("window overwritten during its read was not dropped");
     end
 
+    // A last window already overwritten at its launch ends the frame there
+    w0 = written[0] - 1100;
+    search_from_expected[0].push_back(search_from_of(w0, 32));
+    post_decision(0, w0, 0, CP_EIGHTH, 0, 6);
+    while (win_regs_busy) @(posedge clk);
+    repeat (4) @(posedge clk);
+    if (count_evicted != 3 || done_seen[0] != 3) begin
+      fail("window overwritten before its launch did not end the frame");
+    end
+
     // Reset while a window is being fed, then a decision in the first cycle after it
     w1 = written[1] - 300;
     post_decision(1, w1, 2, CP_QUARTER, 100, 3);
@@ -550,10 +594,12 @@ module tb_fmg_win_reader;
     for (int s = 0; s < STREAMS; s++) begin
       written[s] = 0;
       expected[s].delete();
+      search_from_expected[s].delete();
     end
     position = -1;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+    search_from_expected[3].push_back(search_from_of(40, 32));
     post_decision(3, 40, 0, CP_EIGHTH, -50, 9, 1'b1);
     expected[3].push_back(window(3, 40, 40, WIN_PREAMBLE, 0, -50, 9));
     while (expected[3].size() != 0) @(posedge clk);
@@ -561,11 +607,14 @@ module tb_fmg_win_reader;
     repeat (50) @(posedge clk);
 
     if (build_expected.size() != 0) fail("build window missing");
-    if (done_seen[0] != 2 || done_seen[1] != 2 || done_seen[2] != 3 || done_seen[3] != 3) begin
+    for (int s = 0; s < STREAMS; s++) begin
+      if (search_from_expected[s].size() != 0) fail($sformatf("stream %0d window-done missing", s));
+    end
+    if (done_seen[0] != 3 || done_seen[1] != 2 || done_seen[2] != 3 || done_seen[3] != 3) begin
       fail($sformatf(
            "done events %0d %0d %0d %0d", done_seen[0], done_seen[1], done_seen[2], done_seen[3]));
     end
-    if (count_evicted != 2 || count_slips != 2 || count_stale != 1) begin
+    if (count_evicted != 3 || count_slips != 2 || count_stale != 1) begin
       fail($sformatf(
            "counts evicted %0d slips %0d stale %0d", count_evicted, count_slips, count_stale));
     end
