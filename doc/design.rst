@@ -41,6 +41,18 @@ cycle. Each is held in a one-entry slot per stream and applied when the
 stream's own slot comes round, so every context field has exactly one
 writer.
 
+The "frame done" event also carries the low 16 bits of the frame's search
+sample. The window reader adds ``256 + CP + 64`` to the last window's start
+when it launches that window, and since the buffer fills one window at a
+time, one register is enough to hold the value until the fill ends. The
+scheduler keeps the event pending, slot after slot, until the stream's next
+sample is the search sample, and then switches to SEARCH with the usual
+clear. The event can never be more than ``64 + CP`` samples early, because
+the window is read only after its last sample is in. So we treat a
+difference of 1 to 255 as early and anything else as late, and a late
+event is taken in the slot it is seen. The bound checker asserts the
+128-sample lead on every event.
+
 TRACK shares the SEARCH branch of the state machine. The context keeps a
 ``tracking`` bit and the tracked frame's ``R128`` at its first peak, and the
 correlator returns the current ``R128`` with every result, so the power

@@ -164,7 +164,7 @@ JOB (4)     the decision arrives, not found, a tracked frame is open     TRACK (
 JOB (4)     the decision arrives, not found, no tracked frame is open    SEARCH (false detection)
 TRACK (5)   a gated sample has ``M64 >= THR64``, R64 > 0 and
             ``16 R128 >= R128t``                                         PLATEAU
-TRACK (5)   the last symbol window of the frame has been read            SEARCH
+TRACK (5)   the next sample is the frame's search sample ``s`` (below)   SEARCH
 =========== ============================================================ ===========================
 
 Entering SEARCH copies the stream's CONFIG, THRESHOLD and PLACEMENT
@@ -185,12 +185,56 @@ same carrier passes it unless it is more than 12 dB weaker than the tracked
 frame. Detection in TRACK resumes with the first sample processed after the
 found decision has reached the stream, with no clear and no new gate. Going
 from TRACK to PLATEAU clears nothing and keeps the working set. When a
-plateau start and the last window's end reach the stream with the same
-sample, the stream enters PLATEAU.
+plateau starts on the last sample before the switch to SEARCH (below), the
+stream enters PLATEAU instead.
 
-A tracked frame is *open* from its found decision until its last window
-has been read, the stream is restarted or disabled, or a plateau is too
-long. While it is open, the frame's windows go on being read during a new
+The stream searches again from a fixed sample after its frame. With ``w``
+the start index of the frame's last window (the last symbol window, or the
+section-B window when SYMBOLS is 0, with every slip applied) and ``CP`` the
+frame's prefix, the *search sample* is
+
+.. code-block:: text
+
+   s = w + 320 + CP
+
+which is 64 samples past the start of the window that would follow the last
+one. The burst ends BACKOFF samples after the window does, plus the
+channel's delay spread, and BACKOFF is at most 63, so no sample of the
+burst reaches the cleared sums while the spread stays within the prefix.
+The stream stays in TRACK up to sample ``s - 1`` and enters SEARCH with
+``s`` as its correlator start, so its first compare is at ``s + 255 + CP``.
+For example, a frame at a 1/8 prefix whose last window starts at index
+10,000 has ``s = 10,352``. Samples up to 10,351 are searched in TRACK, and
+the sums in SEARCH start with sample 10,352.
+
+The switch also needs the read of the last window to have ended, and that
+read starts only once the window's last sample is in and the FRAME has
+left. The read ends at most ``64 + CP`` samples before ``s``. When it ends
+after sample ``s - 1`` has been processed, the stream enters SEARCH at once,
+and its correlator start is the first sample it processes after that. It
+then searches from a later sample than ``s``, never an earlier one, and
+keeps searching in TRACK until the switch. This happens in two cases.
+
+* The FRAME leaves after sample ``s - 1``. It leaves ``DECISION_LATENCY``
+  cycles after sample ``e`` arrives, about 687 samples at 11 Msps and 497
+  at 8 Msps. With BACKOFF at 4 that is after ``s`` for frames of at most
+  one symbol, and at 11 Msps also for frames of two symbols at a prefix of
+  1/8 or shorter. The stream then searches from a few samples after its
+  FRAME has left.
+* The read waits behind other windows. Windows are read least slack first,
+  so only older windows go ahead of the last one, and the history holds at
+  most three unread windows of a stream, because their starts are at least
+  ``256 + CP`` apart and lie within its last 1,024 samples. With 32 streams
+  at most 95 windows of 256 cycles go first, 24,320 cycles or 630 samples
+  at 11 Msps. With the read itself the switch comes at most about 640
+  samples after ``w + 255``, which is at most about 570 samples after
+  ``s``. Aligned streams come near this just after their FRAMEs have left
+  and release the windows they held back. A stream that runs alone is late
+  by a few samples at most.
+
+A tracked frame is *open* from its found decision until the stream switches
+at its search sample, the stream is restarted or disabled, or a plateau is
+too long. While it is open, the frame's windows go on being read during a new
 plateau and its job, and a false decision returns the stream to TRACK.
 
 Every found decision replaces the stream's earlier frame, whatever state
@@ -205,17 +249,18 @@ windows.
 The earlier frame keeps the stream's epoch, which leaves two effects. A
 slip that the earlier frame's last started window posts after the new
 frame's section-B window has started moves the new frame's windows by one
-sample. If that last window ends after the new frame was found, its end
-takes the stream from TRACK to SEARCH while the new frame is read (only
-STATE shows it, and the sums are cleared once).
+sample. If the earlier frame's search sample comes after the new frame was
+found, it takes the stream from TRACK to SEARCH while the new frame is read
+(only STATE shows it, and the sums are cleared once).
 
 The stream does not search from a plateau's first sample to its job's
 decision. A preamble whose section A ends in that time is missed. With a
 full job queue at 11 Msps that can be about 900 samples after a false
-plateau starts. Leaving TRACK at the last window clears the sums, so a
-preamble whose section A ends within 255 + CP samples after that is missed
-as well. Frames that follow each other with no gap (with SYMBOLS matched
-to the frame) can fall into this interval.
+plateau starts. The switch to SEARCH clears the sums, so a preamble that
+starts before the switch and completes section A after it is missed as
+well. A preamble that follows the end of a burst by less than
+``64 + CP - BACKOFF`` samples falls into this interval, which includes
+frames with no gap between them.
 
 The plateau ends only after 16 samples in a row below THR64 (the
 ``PLATEAU_HOLD`` in ``fmg_pkg``). In a faded frame the lag-64 metric rises
@@ -780,7 +825,7 @@ restart and windows, tokens or records          each is discarded where found (`
 restart and RESTART again in the same round     one restart
 slip and a window being read                    the slip applies to the next window not yet started
 a frame found while another has windows due     the earlier frame's windows not yet started are dropped
-last window read and a plateau start together   PLATEAU
+switch to SEARCH and a plateau start together   PLATEAU
 table write or BUILD while not IDLE             ``pslverr``, no effect
 BUILD while a build runs                        not IDLE, so ``pslverr``
 two FRAMEs due in one cycle (stalled sink)      earlier release first, then the lower stream
