@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Draw one-line RTL faults into table.rst; "draw.sh 30" once, "draw.sh --add N" later
+# Draw one-line RTL faults into table.rst; "draw.sh 30" once, "draw.sh --add N" later,
+# "draw.sh --add N --since REV" from the RTL lines added since REV only
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
@@ -9,8 +10,12 @@ base_seed=20261220
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
+since=""
 if [[ "${1:-}" == "--add" ]]; then
   count=${2:?number of rows to add}
+  if [[ "${3:-}" == "--since" ]]; then
+    since=${4:?revision}
+  fi
 else
   count=${1:-30}
   if grep -q '^   "m[0-9]' "$table" 2>/dev/null; then
@@ -73,6 +78,20 @@ perl -e '
     }
   }
 ' "$operators" $(cat "$work/files") >"$work/candidates"
+
+# Lines added since a revision, as file and line number
+if [[ -n "$since" ]]; then
+  git diff -U0 "$since" -- rtl | awk '
+    /^\+\+\+ b\// { file = substr($0, 7) }
+    /^@@/ {
+      split(substr($3, 2), range, ",")
+      lines = (range[2] == "") ? 1 : range[2]
+      for (i = 0; i < lines; i++) print file "\t" range[1] + i
+    }' >"$work/added"
+  awk -F'\t' 'NR == FNR { added[$1 FS $2]; next } ($1 FS $2) in added' \
+    "$work/added" "$work/candidates" >"$work/kept"
+  mv "$work/kept" "$work/candidates"
+fi
 
 # Leave out lines already in the table
 if [[ -f "$table" ]]; then
