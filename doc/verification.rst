@@ -117,6 +117,8 @@ Cover point                   Bound into             Event
 ``sample_flushed``            ``fmg_stream_sched``   a queued sample of a disabled stream is discarded
 ``false_plateau``             ``fmg_stream_sched``   a plateau runs too long and the stream searches again
 ``stale_decision_at_stream``  ``fmg_stream_sched``   a decision of an old epoch reaches the stream
+``search_at_sample``          ``fmg_stream_sched``   a tracking stream switches to SEARCH at its frame's search sample
+``search_late``               ``fmg_stream_sched``   a tracking stream switches to SEARCH after that sample (late read)
 ``found_cp_<prefix>``         ``fmg_fine_timing``    a frame is found with each of the four prefixes
 ``decision_not_found``        ``fmg_fine_timing``    a job ends without a frame
 ``late_decision``             ``fmg_fine_timing``    a decision is released late

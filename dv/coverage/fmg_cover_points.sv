@@ -18,7 +18,11 @@ module fmg_cover_stream_sched
 
     input logic update_flushed,
     input logic count_false,
-    input logic count_stale
+    input logic count_stale,
+
+    input logic          done_take,
+    input logic          done_on_time,
+    input stream_state_e done_state
 );
 
   default clocking @(posedge clk);
@@ -69,6 +73,12 @@ module fmg_cover_stream_sched
   cover property (update_live && count_false);
   stale_decision_at_stream :
   cover property (update_live && count_stale);
+
+  // Tracked frame left at its search sample and after it
+  search_at_sample :
+  cover property (done_take && done_state == ST_TRACK && done_on_time);
+  search_late :
+  cover property (done_take && done_state == ST_TRACK && !done_on_time);
 
 endmodule
 
@@ -330,7 +340,10 @@ bind fmg_stream_sched fmg_cover_stream_sched u_cover (
     .restart_state (state_s1),
     .update_flushed(token_update.flushed),
     .count_false   (count_false),
-    .count_stale   (count_stale)
+    .count_stale   (count_stale),
+    .done_take     (done_take_c && !done_stale_c),
+    .done_on_time  (done_gap_c == '0),
+    .done_state    (token_result.state)
 );
 
 bind fmg_fine_timing fmg_cover_fine_timing u_cover (
