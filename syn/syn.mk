@@ -80,7 +80,7 @@ GATES_TIMEOUT ?= 3600
 GATES_BUILD := s$(GATES_STREAMS)$(if $(filter-out 16,$(GATES_WIDTH)),w$(GATES_WIDTH))
 GATES_VARIANT ?= gates_$(GATES_BUILD)
 SYN_GATES := $(SYN_BUILD)/$(GATES_VARIANT)
-GATES_FLOW_NETLIST := $(SYN_GATES)/results/asap7/fmg_ofdmrx/$(GATES_VARIANT)/1_2_yosys.v
+GATES_OWN_NETLIST := $(SYN_GATES)/netlist_cells.v
 GATES_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATES_MACROS := $(addprefix rtl/,$(shell sed 's|^rtl/||' rtl/macros/fmg_asap7_macros.f))
@@ -91,7 +91,11 @@ GATES_TB := $(addprefix dv/tb/,fmg_tb_pkg.sv fmg_tb_channelizer.sv fmg_tb_apb_ma
 # own, for example the full design's after make synth:
 # make gates GATES_NETLIST=build/synth/full/results/asap7/fmg_ofdmrx/base/1_2_yosys.v
 #   GATES_STREAMS=32 GATES_TEST=aligned32
-GATES_NETLIST ?= $(GATES_FLOW_NETLIST)
+GATES_NETLIST ?= $(GATES_OWN_NETLIST)
+
+# One variable of the flow's ASAP7 setup, as the flow itself resolves it
+gates_flow_var = $$(cd $(SYN_GATES) && $(SYN_FLOW) WORK_HOME=$(SYN_GATES) print-$(1) | \
+  sed -n 's/^$(1): //p')
 
 .PHONY: gates gates-netlist gates-reset gates-test gates-test-line
 
@@ -104,24 +108,34 @@ gates-test-line:
 	  if ($$2 != build) { print "FAIL: gates_" test " runs on build " $$2 ", netlist is " build; exit 1 } } \
 	  END { if (!found) { print "FAIL: gates_" test " not in dv/tb/tests.txt"; exit 1 } }' dv/tb/tests.txt
 
-# The netlist is mapped with the flow's area script, which runs one mapping
-# round where the speed script runs five, and keeps its module hierarchy so
-# that ABC maps one module at a time. Flat, even one stream goes into ABC as
-# 900,000 gates and did not finish in 46 minutes.
+# Our own netlist comes from yosys with the flow's front end, Liberty files,
+# flop mapping and tie cells, but keeps the module hierarchy and maps with a
+# single ABC round. The flow itself does not finish on this build (see
+# syn/gates_synth.tcl).
 gates-netlist: syn-tree
 	@mkdir -p $(SYN_GATES)
-ifeq ($(GATES_NETLIST),$(GATES_FLOW_NETLIST))
-	@echo "gates: synthesis of NUM_STREAMS=$(GATES_STREAMS) SAMPLE_W=$(GATES_WIDTH), log in $(SYN_GATES)/flow.log"
-	@cd $(SYN_GATES) && TMPDIR=/tmp $(SYN_FLOW) WORK_HOME=$(SYN_GATES) FLOW_VARIANT=$(GATES_VARIANT) \
-	  ABC_AREA=1 SYNTH_HIERARCHICAL=1 \
-	  VERILOG_TOP_PARAMS="NUM_STREAMS $(GATES_STREAMS) SAMPLE_W $(GATES_WIDTH)" $(GATES_NETLIST) \
-	  > $(SYN_GATES)/flow.log 2>&1 || { tail -n 30 $(SYN_GATES)/flow.log; exit 1; }
-	@grep -E 'cells$$|Chip area' $(SYN_GATES)/reports/asap7/fmg_ofdmrx/$(GATES_VARIANT)/synth_stat.txt | tail -n 2
+ifeq ($(GATES_NETLIST),$(GATES_OWN_NETLIST))
+	@echo "gates: synthesis of NUM_STREAMS=$(GATES_STREAMS) SAMPLE_W=$(GATES_WIDTH), log in $(SYN_GATES)/synth.log"
+	@start=$$(date +%s); \
+	FMG_LIBS="$(call gates_flow_var,WC_LIB_FILES)" \
+	FMG_DONT_USE="$(call gates_flow_var,DONT_USE_CELLS)" \
+	FMG_MACROS="$(call gates_flow_var,FMG_MACROS)" \
+	FMG_TIEHI="$(call gates_flow_var,TIEHI_CELL_AND_PORT)" \
+	FMG_TIELO="$(call gates_flow_var,TIELO_CELL_AND_PORT)" \
+	FMG_TOP=fmg_ofdmrx FMG_PARAMS="NUM_STREAMS $(GATES_STREAMS) SAMPLE_W $(GATES_WIDTH)" \
+	FMG_SOURCES="$(addprefix $(SYN_TREE)/,$(shell cat rtl/fmg_ofdmrx.f))" \
+	FMG_REPORT=$(SYN_GATES)/synth_stat.txt FMG_NETLIST=$(GATES_NETLIST) TMPDIR=/tmp \
+	  $(YOSYS) -c syn/gates_synth.tcl > $(SYN_GATES)/synth.log 2>&1 || \
+	  { tail -n 30 $(SYN_GATES)/synth.log; echo "FAIL: gates synthesis"; exit 1; }; \
+	echo "gates: synthesis took $$(( ($$(date +%s) - start) / 60 )) minutes"
+	@grep -E 'cells$$|Chip area' $(SYN_GATES)/synth_stat.txt | tail -n 2
 else
 	@test -f $(GATES_NETLIST) || { echo "FAIL: gates netlist $(GATES_NETLIST) not found"; exit 1; }
 	@echo "gates: checking $(GATES_NETLIST) as NUM_STREAMS=$(GATES_STREAMS) SAMPLE_W=$(GATES_WIDTH)"
 endif
 
+# Icarus keeps the PDK's own cell models, because their UDPs decide how an
+# X passes through a cell
 gates-reset: gates-netlist
 	@iverilog -g2012 -o $(SYN_GATES)/reset.vvp -s fmg_gates_reset_tb $(GATES_CELLS) \
 	  $(GATES_MACROS) $(GATES_NETLIST) syn/fmg_gates_reset_tb.sv > $(SYN_GATES)/reset.build.log 2>&1 || \
@@ -154,17 +168,32 @@ define gates_run
 	echo "PASS: $(2)"
 endef
 
-# The netlist goes behind a wrapper with the RTL's name and parameters
+# Verilator builds the netlist against one-line models of the cells, made
+# from the Liberty functions and proved against yosys's reading of them.
+# On the PDK's own models, with their UDPs and timing checks, it takes about
+# twice as long and half as much memory again. The C++ is compiled at -O0,
+# which roughly halves the build. The netlist goes behind a wrapper with the
+# RTL's name and parameters.
 gates-test: gates-test-line gates-netlist
+	@libs="$(call gates_flow_var,WC_NLDM_LIB_FILES)"; \
+	syn/gates_cells.py $$libs > $(SYN_GATES)/cells.v && \
+	FMG_CELL_LIBS="$$libs" FMG_CELLS=$(SYN_GATES)/cells.v \
+	  $(YOSYS) -c syn/gates_cells.tcl > $(SYN_GATES)/cells.log 2>&1 || \
+	  { tail -n 20 $(SYN_GATES)/cells.log; echo "FAIL: gates cell models"; exit 1; }
+	@grep '^INFO' $(SYN_GATES)/cells.log
 	@sed 's/^module fmg_ofdmrx(/module fmg_ofdmrx_netlist(/' $(GATES_NETLIST) > $(SYN_GATES)/netlist.v
-	@$(VERILATOR) --binary --timing --assert -j 2 --top-module fmg_tb_top \
+	@echo "gates: Verilator build, log in $(SYN_GATES)/tb.build.log"
+	@start=$$(date +%s); \
+	$(VERILATOR) --binary --timing --assert -j 2 --top-module fmg_tb_top \
 	  -Wno-fatal -Wno-lint -Wno-style --timescale 1ps/1ps --x-assign unique --x-initial unique \
+	  --output-split 20000 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	  -GNUM_STREAMS=$(GATES_STREAMS) -GSAMPLE_W=$(GATES_WIDTH) \
 	  +define+FMG_GATES_NUM_STREAMS=$(GATES_STREAMS) +define+FMG_GATES_SAMPLE_W=$(GATES_WIDTH) \
-	  --Mdir $(SYN_GATES)/tb -o Vfmg_tb_top rtl/fmg_pkg.sv $(GATES_CELLS) $(GATES_MACROS) \
+	  --Mdir $(SYN_GATES)/tb -o Vfmg_tb_top rtl/fmg_pkg.sv $(SYN_GATES)/cells.v $(GATES_MACROS) \
 	  $(SYN_GATES)/netlist.v syn/fmg_ofdmrx_gates.sv $(GATES_TB) \
 	  > $(SYN_GATES)/tb.build.log 2>&1 || \
-	  { tail -n 20 $(SYN_GATES)/tb.build.log; echo "FAIL: gates_$(GATES_TEST) build"; exit 1; }
+	  { tail -n 20 $(SYN_GATES)/tb.build.log; echo "FAIL: gates_$(GATES_TEST) build"; exit 1; }; \
+	echo "gates: Verilator build took $$(( ($$(date +%s) - start) / 60 )) minutes"
 	$(call gates_run,$(SYN_GATES)/tb,gates_$(GATES_TEST))
 
 # The same test on the RTL with the macro models in place of the behavioural
