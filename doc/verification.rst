@@ -186,3 +186,57 @@ settle whether the two can meet at all.
 The remaining holes are mostly saturation and clamp arms in the fine-timing
 engine and the NCO coefficient clamp. ``build/cov/report.txt.holes``
 lists every one by file and line.
+
+Gate-level checks
+-----------------
+
+``make gates`` takes a synthesized netlist of one small build through two
+checks. Icarus runs ``syn/fmg_gates_reset_tb.sv`` on the netlist with the
+PDK's own cell models, starting with every flop and RAM word at X, and
+fails when ``m_axis_tvalid``, ``m_axis_tlast``, ``m_axis_tuser``,
+``pready``, ``pslverr`` or ``irq`` is unknown in any cycle from the third
+clock edge in reset to the 400th cycle after its release. Verilator then
+runs one top-level test (``single_smoke`` by default) on the same netlist
+behind ``syn/fmg_ofdmrx_gates.sv``, which gives it the RTL's module name
+and parameters, so the top-level testbench is used unchanged.
+
+Both steps run outside CI. The variables are:
+
+==================== ================ ==================================================
+Variable             Default          Meaning
+==================== ================ ==================================================
+``GATES_STREAMS``    1                ``NUM_STREAMS`` of the netlist
+``GATES_WIDTH``      16               ``SAMPLE_W`` of the netlist
+``GATES_TEST``       ``single_smoke`` top-level test, whose build in ``tests.txt`` must
+                                      match the two above
+``GATES_NETLIST``    our own          a netlist made elsewhere, for example by
+                                      ``make synth``
+``GATES_TIMEOUT``    3600             seconds allowed for each simulation
+==================== ================ ==================================================
+
+The flow does not finish a one-stream synthesis here. Flat, it hands ABC
+about 900,000 gates, which did not finish in 46 minutes, and its
+hierarchical mode crashes in ``opt_clean``. So by default we synthesize with ``syn/gates_synth.tcl``,
+which reads the design the way the flow does and maps it to the same ASAP7
+Liberty files with the same flop mapping and tie cells, but keeps the
+module hierarchy and runs a single ABC mapping round. The netlist is not
+the one the flow would make, but it is a netlist of the same RTL on the
+same cells.
+
+For Verilator we do not use the PDK's Verilog cell models.
+``syn/gates_cells.py`` writes a one-line model of every standard cell from
+its Liberty function, and ``syn/gates_cells.tcl`` proves each one
+equivalent in yosys to yosys's own reading of the Liberty file, flops and
+latches included. On the 8-stream output buffer netlist (10,478 cells),
+Verilator took 86 s and 195 MB with these models, 101 s and 249 MB with
+the netlist flattened to plain gates, and 206 s and 318 MB with the PDK's
+models, all with the C++ at ``-O0`` and on a loaded machine. Icarus keeps
+the PDK's models, because their UDPs decide how an X passes through a
+cell.
+
+We have not yet run ``make gates`` to the end on the one-stream build.
+The synthesis was stopped after 65 minutes, still in yosys's generic
+optimization, to free memory on a machine shared with the full-design
+synthesis. The output buffer figures come to about 17 kB of Verilator
+memory a cell, which is 7 GB for the fine-timing engine alone (420,333
+cells in the flow) and well over 10 GB for the whole one-stream build.
