@@ -216,12 +216,15 @@ Variable             Default          Meaning
 
 The flow does not finish a one-stream synthesis here. Flat, it hands ABC
 about 900,000 gates, which did not finish in 46 minutes, and its
-hierarchical mode crashes in ``opt_clean``. So by default we synthesize with ``syn/gates_synth.tcl``,
-which reads the design the way the flow does and maps it to the same ASAP7
-Liberty files with the same flop mapping and tie cells, but keeps the
-module hierarchy and runs a single ABC mapping round. The netlist is not
-the one the flow would make, but it is a netlist of the same RTL on the
-same cells.
+hierarchical mode crashes in ``opt_clean``. So by default we synthesize
+with ``syn/gates_synth.tcl``, which reads the design the way the flow does
+and maps it to the same ASAP7 Liberty files with the same flop mapping and
+tie cells. It keeps the module hierarchy, so that ABC maps one module at a
+time, runs only the generic steps that mapping needs and leaves the logic
+optimization to a single ABC round. The netlist is not the one the flow
+would make, but it is a netlist of the same RTL on the same cells. On
+``fmg_regs`` at one stream it gives 8,524 cells, where the flow gave 9,057
+on an earlier tree.
 
 For Verilator we do not use the PDK's Verilog cell models.
 ``syn/gates_cells.py`` writes a one-line model of every standard cell from
@@ -234,9 +237,16 @@ models, all with the C++ at ``-O0`` and on a loaded machine. Icarus keeps
 the PDK's models, because their UDPs decide how an X passes through a
 cell.
 
-We have not yet run ``make gates`` to the end on the one-stream build.
-The synthesis was stopped after 65 minutes, still in yosys's generic
-optimization, to free memory on a machine shared with the full-design
-synthesis. The output buffer figures come to about 17 kB of Verilator
-memory a cell, which is 7 GB for the fine-timing engine alone (420,333
-cells in the flow) and well over 10 GB for the whole one-stream build.
+We have not yet run ``make gates`` to the end on the one-stream build, so
+neither check has a result. With yosys's full generic script the synthesis
+was stopped after 65 minutes, still in its optimization after
+``techmap``, to free memory on a machine shared with the full-design
+synthesis. With the present script it reached ``techmap`` in about 4
+minutes. The first such run ended after 10 minutes in the ``opt_clean``
+that follows ``dfflibmap``, with no error message (the log stops
+mid-line, and the kernel logged no out-of-memory kill), much like the
+flow's hierarchical crash. The second was stopped from outside after 15
+minutes, at 5.5 GB, while memory was short. The output buffer figures come
+to about 17 kB of Verilator memory a cell, which is 7 GB for the
+fine-timing engine alone (about 420,000 cells in the flow) and well over
+10 GB for the whole one-stream build.

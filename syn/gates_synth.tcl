@@ -33,17 +33,27 @@ setattr -unset init
 hierarchy -check -top $top
 
 # Generic synthesis
+# Only the steps that mapping needs, with ABC left to simplify the logic.
 # The hierarchy is kept so that ABC maps one module at a time. The flow's
-# own hierarchical mode crashes in opt_clean on this design, and its flat
-# mode hands ABC close to a million gates even for one stream.
-synth -top $top -noabc
+# own hierarchical mode crashes in opt_clean on this design, and yosys's
+# full generic script had not left its optimization after an hour.
+yosys proc
+
+# The slang front end gives the reset flops constant async loads, which
+# dfflibmap only maps once they are turned into async resets
+opt_dff -nodffe -nosdff
+opt_clean
+memory -nomap
+memory_map
+opt_clean
+techmap
+opt_clean
 chformal -remove
 delete t:\$print
-opt -purge
 
 # Mapping
 dfflibmap {*}$lib_args {*}$dont_use_args
-opt
+opt_clean
 setundef -zero
 abc -script +strash\;map {*}$lib_args {*}$dont_use_args
 splitnets
