@@ -242,11 +242,9 @@ neither check has a result. With yosys's full generic script the synthesis
 was stopped after 65 minutes, still in its optimization after
 ``techmap``, to free memory on a machine shared with the full-design
 synthesis. With the present script it reached ``techmap`` in about 4
-minutes. The first such run ended after 10 minutes in the ``opt_clean``
-that follows ``dfflibmap``, with no error message (the log stops
-mid-line, and the kernel logged no out-of-memory kill), much like the
-flow's hierarchical crash. The second was stopped from outside after 15
-minutes, at 5.5 GB, while memory was short. The output buffer figures come
+minutes, and both runs were stopped from outside while memory was short,
+the first after 10 minutes (6 GB, in the ``opt_clean`` that follows
+``dfflibmap``) and the second after 15 minutes (5.5 GB). The output buffer figures come
 to about 17 kB of Verilator memory a cell, which is 7 GB for the
 fine-timing engine alone (about 420,000 cells in the flow) and well over
 10 GB for the whole one-stream build.
