@@ -13,7 +13,12 @@ export SDC_FILE = $(FMG_ROOT)/syn/constraint.sdc
 
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS = -noabc
+# A hierarchical run goes through the coarse script twice, and yosys then
+# extracts an FSM again from a state register whose first copy is still in
+# use (the CFO unit's length64_q4). Both extractions name the old state wire
+# the same, and opt_clean crashes with signal 11 on the flop left pointing at
+# it. We therefore skip FSM extraction on the second pass.
+export SYNTH_ARGS = -noabc $(if $(filter 1,$(SYNTH_HIERARCHICAL)),-nofsm)
 export ADDER_MAP_FILE :=
 export ABC_CLOCK_PERIOD_IN_PS = 2353
 
