@@ -8,6 +8,12 @@ SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 
 # Full-size synthesis, or one unit alone with SYN_TOP=fmg_fine_timing
 SYN_TOP ?= fmg_ofdmrx
+
+# Kept hierarchy lets ABC map one module at a time. Flat, the full design
+# reaches ABC only after more than an hour, as one netlist of about
+# 1,000,000 cells.
+SYN_HIERARCHICAL ?= 1
+
 SYN_VARIANT := $(if $(filter fmg_ofdmrx,$(SYN_TOP)),base,synth_$(SYN_TOP:fmg_%=%))
 SYN_FULL := $(SYN_BUILD)/$(if $(filter base,$(SYN_VARIANT)),full,$(SYN_VARIANT))
 SYN_FULL_RESULTS := $(SYN_FULL)/results/asap7/fmg_ofdmrx/$(SYN_VARIANT)
@@ -28,13 +34,14 @@ syn-tree:
 	@mkdir -p $(SYN_TREE)
 	@rsync -a --delete rtl syn $(SYN_TREE)/
 
-# Setup is timed at the slow corner and hold at the fast one. The netlist
-# is flat, so the unit table places the renamed logic by the flops it feeds.
+# Setup is timed at the slow corner and hold at the fast one. Logic that
+# synthesis flattened into the top goes to the unit of the flops it feeds.
 synth: syn-tree
 	@mkdir -p $(SYN_FULL)
 	@echo "synth: $(SYN_TOP), log in $(SYN_FULL)/flow.log"
 	@cd $(SYN_FULL) && TMPDIR=/tmp $(SYN_FLOW) WORK_HOME=$(SYN_FULL) DESIGN_NAME=$(SYN_TOP) \
-	  FLOW_VARIANT=$(SYN_VARIANT) synth > $(SYN_FULL)/flow.log 2>&1 || \
+	  FLOW_VARIANT=$(SYN_VARIANT) SYNTH_HIERARCHICAL=$(SYN_HIERARCHICAL) synth \
+	  > $(SYN_FULL)/flow.log 2>&1 || \
 	  { tail -n 30 $(SYN_FULL)/flow.log; exit 1; }
 	@for corner in WC BC; do \
 	  libs="$$(cd $(SYN_FULL) && $(SYN_FLOW) WORK_HOME=$(SYN_FULL) print-$${corner}_LIB_FILES | \
@@ -47,7 +54,8 @@ synth: syn-tree
 	    { tail -n 30 $(SYN_FULL)/sta_$$corner.log; exit 1; }; \
 	done
 	@python3 syn/synth_units.py --netlist $(SYN_FULL_RESULTS)/1_2_yosys.v --top $(SYN_TOP) \
-	  --endpoints $(SYN_FULL)/setup_endpoints.rpt $$(cat $(SYN_FULL)/libs_wc.txt) > $(SYN_FULL)/units.txt
+	  --endpoints $(SYN_FULL)/setup_endpoints.rpt --hold-endpoints $(SYN_FULL)/hold_endpoints.rpt \
+	  $$(cat $(SYN_FULL)/libs_wc.txt) > $(SYN_FULL)/units.txt
 	@grep -E 'cells$$|Chip area' $(SYN_FULL_REPORTS)/synth_stat.txt | tail -n 2
 	@cat $(SYN_FULL)/timing_setup.txt $(SYN_FULL)/timing_hold.txt
 	@cat $(SYN_FULL)/units.txt

@@ -26,5 +26,7 @@ if {$corner eq "WC"} {
 # Hold at the fast corner
 if {$corner eq "BC"} {
   report_checks -path_delay min -group_path_count 20 -digits 1 > $report_dir/hold_paths.rpt
+  report_checks -path_delay min -group_path_count 100000 -endpoint_path_count 1 \
+    -format end -digits 1 > $report_dir/hold_endpoints.rpt
   report_worst_slack -min -digits 1 > $report_dir/timing_hold.txt
 }

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Per-unit cells, flops, macros, area and worst setup slack of a synthesized netlist."""
+"""Per-unit cells, flops, macros, area and worst setup and hold slack of a netlist."""
 
 import argparse
 import gzip
@@ -98,11 +98,26 @@ def unit_of(name):
     return first if first != path and first.startswith("u_") else "top"
 
 
+def worst_slack(path):
+    """Worst slack by the endpoint's unit, ports counted as the top."""
+    slack = {}
+    if path:
+        with open(path) as handle:
+            for line in handle:
+                match = ENDPOINT.match(line.strip())
+                if match:
+                    unit = unit_of(match.group(1))
+                    value = float(match.group(2))
+                    slack[unit] = min(value, slack.get(unit, value))
+    return slack
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--netlist", required=True)
     parser.add_argument("--top", required=True)
     parser.add_argument("--endpoints", help="setup report in the end format")
+    parser.add_argument("--hold-endpoints", help="hold report in the end format")
     parser.add_argument("liberty", nargs="+")
     args = parser.parse_args()
 
@@ -182,30 +197,30 @@ def main():
         for key in FIGURES:
             units[unit][key] += part[key]
 
-    # Worst setup slack by the endpoint's unit, ports counted as the top
-    slack = {}
-    if args.endpoints:
-        with open(args.endpoints) as handle:
-            for line in handle:
-                match = ENDPOINT.match(line.strip())
-                if match:
-                    unit = unit_of(match.group(1))
-                    value = float(match.group(2))
-                    slack[unit] = min(value, slack.get(unit, value))
+    setup = worst_slack(args.endpoints)
+    hold = worst_slack(args.hold_endpoints)
 
-    print(f"{'unit':<20} {'cells':>10} {'flops':>9} {'macros':>7} {'area um2':>11} {'setup ps':>9}")
+    def slack_text(slack, unit=None):
+        if unit is None:
+            return f"{min(slack.values()):.1f}" if slack else "-"
+        return f"{slack[unit]:.1f}" if unit in slack else "-"
+
+    print(
+        f"{'unit':<20} {'cells':>10} {'flops':>9} {'macros':>7} {'area um2':>11} "
+        f"{'setup ps':>9} {'hold ps':>8}"
+    )
     for unit in sorted(units, key=lambda unit: -units[unit]["cells"]):
         figures = units[unit]
-        worst = f"{slack[unit]:.1f}" if unit in slack else "-"
         print(
             f"{unit:<20} {figures['cells']:>10,} {figures['flops']:>9,} "
-            f"{figures['macros']:>7} {figures['area']:>11,.0f} {worst:>9}"
+            f"{figures['macros']:>7} {figures['area']:>11,.0f} "
+            f"{slack_text(setup, unit):>9} {slack_text(hold, unit):>8}"
         )
     whole = {key: sum(units[unit][key] for unit in units) for key in FIGURES}
-    worst = f"{min(slack.values()):.1f}" if slack else "-"
     print(
         f"{'total':<20} {whole['cells']:>10,} {whole['flops']:>9,} "
-        f"{whole['macros']:>7} {whole['area']:>11,.0f} {worst:>9}"
+        f"{whole['macros']:>7} {whole['area']:>11,.0f} "
+        f"{slack_text(setup):>9} {slack_text(hold):>8}"
     )
 
 
