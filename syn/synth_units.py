@@ -174,7 +174,8 @@ def main():
     pending = []
     for index, (cell_type, name, _) in enumerate(top):
         if cell_type in modules:
-            owner[index] = name
+            # A kept module whose parent was flattened is named parent.child
+            owner[index] = re.split(r"[./]", name, maxsplit=1)[0]
         elif cell_type in flop_cells or cell_type.startswith("fake"):
             owner[index] = unit_of(name + "/pin")
             pending.append(index)
