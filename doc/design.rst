@@ -64,6 +64,15 @@ and latest full time as they stood in the read cycle, which is all a
 reader needs to locate its samples and rebuild their times. Entry ``j`` of
 column ``c`` holds index ``N - 1 - ((N - 1 - c) mod 64) - 64 j``.
 
+Every read is registered in the cycle after it, by the response register of
+the reader that made it. The banks are therefore built without the RAM
+wrapper's read hold (``HOLD_READ`` off), which would add a 1,152-bit flop
+word and its mux behind every macro at 16-bit samples. The history's formal
+harness proves that each response register loads only in the cycle after a
+read of the bank it selects. The behavioural RAM model without the hold
+returns unknown data after a cycle with no access, as the macros do, so a
+reader that relied on held data would fail in simulation too.
+
 Correlator and CFO
 ------------------
 
@@ -244,7 +253,9 @@ windows of different streams can follow each other through the lane. The
 first two delay-feedback butterflies (delays 2 and 1) form the radix-4
 stage over each column. After the 256-point twiddles, delay-feedback stages
 with delays 128 down to 4 compute the four interleaved 64-point transforms.
-A ping-pong buffer of two 256-word banks puts the bins in natural order. An
+A ping-pong buffer of two 256-word banks puts the bins in natural order.
+A bank is read in every cycle of its window's output and each bin leaves in
+the next cycle, so the banks need no read hold either. An
 inverse window is done by conjugating the input and the output. The latency
 from a window's first sample to its first bin is 542 cycles, the same for
 every window, and windows follow each other with no gap.

@@ -110,8 +110,9 @@ module fmg_fft_reorder
     assign bank_address[k] = bank_write[k] ? write_address : read_position_q;
 
     fmg_ram_sp #(
-        .WIDTH(VALUE_W),
-        .DEPTH(FFT_N)
+        .WIDTH    (VALUE_W),
+        .DEPTH    (FFT_N),
+        .HOLD_READ(1'b0)
     ) u_bank (
         .clk       (clk),
         .enable    (bank_enable[k]),

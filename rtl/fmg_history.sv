@@ -167,9 +167,11 @@ module fmg_history
       end
     end
 
+    // Every read is taken the cycle after it, so the banks hold nothing
     fmg_ram_sp #(
-        .WIDTH(WORD_W),
-        .DEPTH(BANK_WORDS)
+        .WIDTH    (WORD_W),
+        .DEPTH    (BANK_WORDS),
+        .HOLD_READ(1'b0)
     ) u_bank_ram (
         .clk       (clk),
         .enable    (bank_enable),

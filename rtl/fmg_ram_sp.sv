@@ -4,10 +4,13 @@
 // an array over MACRO_MIN_BITS is tiled from one kind of ASAP7 fakeram
 // macro, side by side for wide words and stacked for deep ones, picking the
 // kind whose tiles take the least floor area with their placement halo.
+// HOLD_READ keeps read data until the next read. Without it, read data is
+// valid only in the cycle after a read, as the macros give it.
 module fmg_ram_sp #(
-    parameter  int unsigned WIDTH  = 32,
-    parameter  int unsigned DEPTH  = 256,
-    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned WIDTH     = 32,
+    parameter  int unsigned DEPTH     = 256,
+    parameter  bit          HOLD_READ = 1'b1,
+    localparam int unsigned ADDR_W    = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
     input  logic              enable,
@@ -218,21 +221,12 @@ module fmg_ram_sp #(
       end
     end
 
-    // Read select and hold
-    // The macros drive no defined data in cycles without a read, so we keep
-    // the last word ourselves to match the behavioural model. read_q needs
-    // no reset because it is rewritten every cycle.
-    logic              read_q;
+    // Read select
     logic [ ROW_W-1:0] read_row_q;
     // The padding bits of the last tile column are never read
     /* verilator lint_off UNUSEDSIGNAL */
     logic [WIDE_W-1:0] selected_data;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic [ WIDTH-1:0] hold_q;
-
-    always_ff @(posedge clk) begin
-      read_q <= enable && !write;
-    end
 
     always_ff @(posedge clk) begin
       if (enable && !write) begin
@@ -242,16 +236,29 @@ module fmg_ram_sp #(
 
     assign selected_data = row_read_data[read_row_q];
 
-    always_ff @(posedge clk) begin
-      if (read_q) begin
-        hold_q <= selected_data[WIDTH-1:0];
+    if (HOLD_READ) begin : g_hold
+      // The macros drive no defined data in cycles without a read, so we keep
+      // the last word ourselves to match the behavioural model. read_q needs
+      // no reset because it is rewritten every cycle.
+      logic             read_q;
+      logic [WIDTH-1:0] hold_q;
+
+      always_ff @(posedge clk) begin
+        read_q <= enable && !write;
       end
+
+      always_ff @(posedge clk) begin
+        if (read_q) begin
+          hold_q <= selected_data[WIDTH-1:0];
+        end
+      end
+
+      assign read_data = read_q ? selected_data[WIDTH-1:0] : hold_q;
+    end else begin : g_direct
+      assign read_data = selected_data[WIDTH-1:0];
     end
 
-    assign read_data = read_q ? selected_data[WIDTH-1:0] : hold_q;
-
   end else begin : g_model
-    // Read data appears the cycle after a read and holds until the next read
     logic [WIDTH-1:0] memory[DEPTH];
 
     always_ff @(posedge clk) begin
@@ -260,9 +267,22 @@ module fmg_ram_sp #(
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (enable && !write) begin
-        read_data <= memory[address];
+    if (HOLD_READ) begin : g_hold
+      always_ff @(posedge clk) begin
+        if (enable && !write) begin
+          read_data <= memory[address];
+        end
+      end
+    end else begin : g_direct
+      // Read data is unknown after a cycle without an access and is the old
+      // word after a write, as at the macro pins, so that a user relying on
+      // held data fails in simulation.
+      always_ff @(posedge clk) begin
+        if (enable) begin
+          read_data <= memory[address];
+        end else begin
+          read_data <= 'x;
+        end
       end
     end
   end

@@ -5,7 +5,8 @@
 // four cycles after the first read, each slot live or idle at random. The
 // two readers hold a request until it is granted. We check that every bank
 // RAM sees at most one access a cycle, that the slot pipeline always gets its
-// bank, and that a held reader request is granted within GRANT_BOUND cycles.
+// bank, that every response takes its word in the cycle after its bank's
+// read, and that a held reader request is granted within GRANT_BOUND cycles.
 module fmg_history_formal
   import fmg_pkg::*;
 #(
@@ -161,6 +162,9 @@ module fmg_history_formal
     return {stream[STREAM_W-1:HIST_BANK_W], column};
   endfunction
 
+  logic [HIST_BANKS-1:0] bank_read;
+  logic [HIST_BANKS-1:0] bank_read_q;
+
   for (genvar b = 0; b < HIST_BANKS; b++) begin : g_bank
     logic [4:0] users;
     logic       ram_enable;
@@ -171,6 +175,7 @@ module fmg_history_formal
     assign ram_enable = u_dut.g_bank[b].u_bank_ram.enable;
     assign ram_write = u_dut.g_bank[b].u_bank_ram.write;
     assign ram_address = 9'(u_dut.g_bank[b].u_bank_ram.address);
+    assign bank_read[b] = ram_enable && !ram_write;
 
     // Exclusive ownership of the bank port
     a_one_access :
@@ -206,6 +211,24 @@ module fmg_history_formal
         ft_hist_req.stream, ft_hist_req.column
     ))));
   end
+
+  // Fresh read data
+  // The banks do not hold read data, so each response register must load in
+  // the cycle right after a read of the bank it selects.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_read_q <= '0;
+    end else begin
+      bank_read_q <= bank_read;
+    end
+  end
+
+  a_fresh_read :
+  assert property (@(posedge clk) !rst_n ||
+      ((!u_dut.read_a_valid_q1 || bank_read_q[u_dut.read_a_bank_q1]) &&
+      (!u_dut.read_b_valid_q1 || bank_read_q[u_dut.read_b_bank_q1]) &&
+      (!u_dut.win_valid_q1 || bank_read_q[u_dut.win_bank_q1]) &&
+      (!u_dut.ft_valid_q1 || bank_read_q[u_dut.ft_bank_q1])));
 
   // Grants only for requests, answered two cycles later
   logic [HIST_READ_LATENCY-1:0] win_grant_q;
