@@ -17,10 +17,11 @@ export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 export ABC_CLOCK_PERIOD_IN_PS = 2353
 
-# Each NCO lane holds the two 8-kbit halves of its sine table, which yosys
-# maps to logic. We raise the limit to let them through. Every RAM above
-# 4096 bits goes to a macro through fmg_ram_sp or fmg_ram_1r1w.
-export SYNTH_MEMORY_MAX_BITS ?= 16384
+# Arrays that stay in logic may exceed the flow's 4096-bit default. The
+# largest are the 8,192-bit halves of each NCO lane's sine table, and the
+# output buffer's FRAME header slots take 4,928 bits. Every RAM above 4096
+# bits goes to a macro through fmg_ram_sp or fmg_ram_1r1w.
+export SYNTH_MEMORY_MAX_BITS ?= 8192
 
 # Macros
 FMG_MACROS = fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 \
