@@ -64,14 +64,14 @@ and latest full time as they stood in the read cycle, which is all a
 reader needs to locate its samples and rebuild their times. Entry ``j`` of
 column ``c`` holds index ``N - 1 - ((N - 1 - c) mod 64) - 64 j``.
 
-Every read is registered in the cycle after it, by the response register of
-the reader that made it. The banks are therefore built without the RAM
-wrapper's read hold (``HOLD_READ`` off), which would add a 1,152-bit flop
-word and its mux behind every macro at 16-bit samples. The history's formal
-harness proves that each response register loads only in the cycle after a
-read of the bank it selects. The behavioural RAM model without the hold
-returns unknown data after a cycle with no access, as the macros do, so a
-reader that relied on held data would fail in simulation too.
+Every read is taken into its reader's response register in the next cycle,
+so the banks are built without the RAM wrapper's read hold (``HOLD_READ``
+off). The hold would cost a 1,152-bit word of flops and its mux per bank at
+16-bit samples, a quarter of the unit's cells. The formal harness checks
+that each response register loads only in the cycle after a read of the
+bank it selects. Note that the behavioural model without the hold returns
+unknown data after a cycle with no access, as the macros do, so a reader
+that relied on held data would fail in simulation as well.
 
 Correlator and CFO
 ------------------
@@ -254,11 +254,12 @@ first two delay-feedback butterflies (delays 2 and 1) form the radix-4
 stage over each column. After the 256-point twiddles, delay-feedback stages
 with delays 128 down to 4 compute the four interleaved 64-point transforms.
 A ping-pong buffer of two 256-word banks puts the bins in natural order.
-A bank is read in every cycle of its window's output and each bin leaves in
-the next cycle, so the banks need no read hold either. An
-inverse window is done by conjugating the input and the output. The latency
-from a window's first sample to its first bin is 542 cycles, the same for
-every window, and windows follow each other with no gap.
+Each bin is taken into the output register in the cycle after its read, so
+these banks are built without the read hold too, and the output value is
+undefined while ``out_valid`` is low. An inverse window is done by
+conjugating the input and the output. The latency from a window's first
+sample to its first bin is 542 cycles, the same for every window, and
+windows follow each other with no gap.
 
 The unit test measures an error of 1.4 LSB RMS per component on OFDM-like
 windows of RMS 0.3 and a peak of 7.3 LSB over all of its windows, against
