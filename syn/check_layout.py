@@ -52,6 +52,19 @@ def run_minutes(logs):
     return total / 60
 
 
+def last_step(logs):
+    """Name of the flow's latest step log, and whether that step has ended.
+    A running step writes its log under a .tmp.log name."""
+    try:
+        names = sorted(name for name in os.listdir(logs) if re.match(r"\d_\d_\w+(\.tmp)?\.log$", name))
+    except OSError:
+        return None, False
+    if not names:
+        return None, False
+    ended = "Elapsed time:" in (read(os.path.join(logs, names[-1])) or "")
+    return names[-1].split(".")[0], ended
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("reports", help="the run's reports folder (reports/PLATFORM/DESIGN/VARIANT)")
@@ -135,6 +148,12 @@ def main(argv=None):
     minutes = run_minutes(args.logs)
     if minutes:
         print(f"INFO: {minutes:.0f} minutes in the flow's steps")
+
+    # An unfinished run is named by the step it reached
+    if finish is None:
+        step, ended = last_step(args.logs)
+        print(f"INFO: no finish report, last step {step or 'none'}" +
+              (" ended" if ended else " not ended" if step else ""))
 
     print(f"layout check: {len(failures)} failed" + (f" ({', '.join(failures)})" if failures else ""))
     return 1 if failures else 0

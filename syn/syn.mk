@@ -63,9 +63,11 @@ pnr: syn-tree
 	@$(MAKE) --no-print-directory pnr-check
 
 # Sign-off figures of a finished layout, also of a run made elsewhere
-# (make pnr-check SYN_PNR=path/to/run)
-PNR_REPORTS = $(SYN_PNR)/reports/asap7/fmg_ofdmrx/$(PNR_VARIANT)
-PNR_LOGS = $(SYN_PNR)/logs/asap7/fmg_ofdmrx/$(PNR_VARIANT)
+# (make pnr-check SYN_PNR=path/to/build/synth/pnr_cfo). The variant is the
+# run folder's name, as the pnr target makes it.
+PNR_RUN_VARIANT = $(notdir $(patsubst %/,%,$(SYN_PNR)))
+PNR_REPORTS = $(SYN_PNR)/reports/asap7/fmg_ofdmrx/$(PNR_RUN_VARIANT)
+PNR_LOGS = $(SYN_PNR)/logs/asap7/fmg_ofdmrx/$(PNR_RUN_VARIANT)
 
 .PHONY: pnr-check
 pnr-check:
