@@ -16,7 +16,8 @@ SYN_FULL_REPORTS := $(SYN_FULL)/reports/asap7/fmg_ofdmrx/$(SYN_VARIANT)
 # Layout build of one unit at reduced size, see the README. The flow takes
 # the parameters as a Tcl list of names and values. A unit that is mostly
 # RAM macros needs CORE_UTILIZATION=20 on the command line, because the core
-# sized from its few cells at 40% is narrower than the macro.
+# sized from its few cells at 40% is narrower than the macro. fmg_regs needs
+# it too, because its 3,588 pins at one stream do not fit around that core.
 PNR_TOP ?= fmg_correlator
 PNR_PARAMS ?= NUM_STREAMS 8
 PNR_VARIANT ?= pnr_corr_s8
