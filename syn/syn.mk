@@ -18,10 +18,13 @@ SYN_FULL_REPORTS := $(SYN_FULL)/reports/asap7/fmg_ofdmrx/$(SYN_VARIANT)
 # RAM macros needs CORE_UTILIZATION=20 on the command line, because the core
 # sized from its few cells at 40% is narrower than the macro. fmg_regs needs
 # it too, because its 3,588 pins at one stream do not fit around that core.
+# PNR_BUFFER_PERCENT raises the cap on repair buffers, see syn/buffer_cap.tcl.
 PNR_TOP ?= fmg_correlator
 PNR_PARAMS ?= NUM_STREAMS 8
 PNR_VARIANT ?= pnr_corr_s8
 SYN_PNR := $(SYN_BUILD)/$(PNR_VARIANT)
+PNR_BUFFER_HOOKS = $(if $(PNR_BUFFER_PERCENT),PRE_CTS_TCL=$(SYN_TREE)/syn/buffer_cap.tcl \
+  PRE_GLOBAL_ROUTE_TCL=$(SYN_TREE)/syn/buffer_cap.tcl PNR_BUFFER_PERCENT=$(PNR_BUFFER_PERCENT))
 
 .PHONY: synth pnr syn-tree
 
@@ -59,7 +62,7 @@ pnr: syn-tree
 	@echo "pnr: $(PNR_TOP) $(PNR_PARAMS), log in $(SYN_PNR)/flow.log"
 	@cd $(SYN_PNR) && TMPDIR=/tmp $(SYN_FLOW) WORK_HOME=$(SYN_PNR) \
 	  FLOW_VARIANT=$(PNR_VARIANT) DESIGN_NAME=$(PNR_TOP) \
-	  VERILOG_TOP_PARAMS="$(PNR_PARAMS)" finish \
+	  VERILOG_TOP_PARAMS="$(PNR_PARAMS)" $(PNR_BUFFER_HOOKS) finish \
 	  > $(SYN_PNR)/flow.log 2>&1 || { tail -n 30 $(SYN_PNR)/flow.log; exit 1; }
 	@$(MAKE) --no-print-directory pnr-check
 
