@@ -292,8 +292,8 @@ so, and the README lists it among the known issues.
      - high
      - A bound checker keeps a shadow of every history write and compares
        every entry a snapshot keeps. It showed that positions before a
-       stream's first sample since reset keep stale time and arrival bits,
-       which the check leaves out and the known issues list.
+       stream's first sample since reset kept stale time and arrival bits
+       (R8-1), and those positions are now checked for zeros.
      - Every top-level test. Two planted faults on copies fire it.
    * - R6-6
      - The reference model derotated a fine-timing job from the absolute
@@ -301,8 +301,8 @@ so, and the README lists it among the known issues.
        met the samples at another phase and seven FRAME metric fields of
        the SUI-3 target parts differed from the design.
      - medium
-     - The model counts the job's phase from the span, and the frequency
-       offset section says that only windows use the absolute index.
+     - The model counts the job's phase from the span, and a frame's
+       windows count theirs from the section-B window (R7-5).
      - Model self-test (a stream moved by 1,280 samples keeps its metric)
        and ``dv/tb/targets.sh target_sui3 0 1 2``.
 
@@ -357,25 +357,68 @@ so, and the README lists it among the known issues.
        ``phi`` all share until samples clip, and then other components
        clip (``level_rise``, symbols 20 dB above their preamble).
      - medium
-     - Open. Either the block takes the sample index or the specification
-       and the model take the section-B origin.
-     - ``level_rise``, which fails and is listed.
+     - The specification and the model count a window's phase from the
+       first sample of the frame's section-B window, because the NCO then
+       multiplies the CFO by at most 65,536 samples instead of the 32-bit
+       sample index.
+     - Model self-tests (a frame 20 dB above its preamble, moved by 1,280
+       samples, keeps every record) and ``level_rise``, whose SYMBOL
+       records agree with the model (worst 20.0 LSB RMS, 97 peak).
    * - R7-6
      - Leaving TRACK clears the sums about 2 samples after a burst's last
        window, while the model assumes 16. A burst louder than its preamble
        leaves its last samples in the cleared sums, and with no power floor
        in SEARCH the block reports a false FRAME about 300 samples later.
      - medium
-     - Open. The re-entry point must be stated and the burst end kept out
-       of the sums after it.
-     - ``level_rise``, which fails and is listed.
+     - A stream searches again from the search sample ``w + 320 + CP``
+       (``w`` the start of the frame's last window), which keeps BACKOFF
+       and a delay spread up to the prefix out of the cleared sums. It
+       stays in TRACK through the sample before, and switches at once when
+       the last window's read ends later. ``random32`` stream 15 run alone
+       reported FALSE 1 for the same reason.
+     - Scheduler and window reader unit tests, ``level_rise`` and
+       ``random32`` stream 15 alone in the 1-stream build (not in the
+       suite).
    * - R7-7
      - The specification says a slip reaches the window after next at
        11 Msps, but its own rule (the first window whose read has not
        started) gives the next window when windows are read as they
        complete, and the block does that.
      - medium
-     - Open. The read-start and posting times must be stated so that the
-       model follows the rule, also for windows read back to back after a
-       FRAME leaves.
-     - ``slip11``, which fails and is listed.
+     - The specification states when a window's read starts and that a
+       slip is posted 900 to 1,100 cycles later. A window read as it
+       completes passes its slip to the next window, and only windows read
+       back to back when the FRAME leaves pass it further (the FCH at
+       11 Msps). The model evaluates this from sample arrival cycles and
+       gives an alternate window time where the order is open, and the
+       scoreboard accepts either.
+     - ``slip11`` (passes), ``slip_reach`` and the model self-tests.
+   * - R8-1
+     - A frame start before the stream's first sample since reset (the far
+       reach of 224, the early reach of 48, or a reset that cuts off
+       section A) took the time and arrival bits that the history RAM still
+       held from before.
+     - high
+     - The history reports whether a stream has written a whole span since
+       reset. Until then the snapshot writes zero samples with zero time
+       bits before index 0, a far start there becomes ``lost`` with the
+       near placement, and a near start there carries the time of sample 0
+       with ``lost``.
+     - Fine-timing unit test ``ft_fresh_streams``, the zero check of the
+       history read checker in every top-level test, and
+       ``first_sample_far``.
+   * - R8-2
+     - A stale job and a stale decision in the same cycle might lose one of
+       the two ``STALE`` counts, and no test reached that cycle.
+     - low
+     - No change. The held count leaves in the next cycle and never meets
+       another stale event.
+     - ``formal/ft_stale`` (proof and cover) and the unit test
+       ``ft_stale_both``.
+   * - R8-3
+     - Hierarchical synthesis crashed with signal 11 in ``opt_clean``:
+       the second coarse pass extracted the CFO unit's length registers
+       as a state machine again while the first copy was still in use.
+     - high
+     - The second coarse pass runs with ``-nofsm`` (``syn/config.mk``).
+     - ``make synth SYN_TOP=fmg_cfo``.
