@@ -56,7 +56,7 @@ def stream_records(tid, result, times, arrival_cycles):
                 "kind": "FRAME",
                 "tid": tid,
                 "frame": frame.frame_count,
-                "start_time": times[decision.start_index],
+                "start_time": times[max(decision.start_index, 0)],
                 "start_index": decision.start_index,
                 "frac": decision.frac_field / 128,
                 "cfo": cfo,
@@ -66,6 +66,7 @@ def stream_records(tid, result, times, arrival_cycles):
                 "arrival_margin": decision.arrival_margin,
                 "settled": int(frame.settled),
                 "ambiguous": int(decision.low_ambiguous),
+                "lost": decision.lost,
             }
         )
         for symbol in frame.symbols:

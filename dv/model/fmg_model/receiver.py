@@ -351,6 +351,7 @@ class Decision:
     section_b_body: int = 0
     far: int = 0
     far_lag: int = 0
+    lost: int = 0
     start_index: int = 0
     frac: float = 0.0
     frac_field: int = 0
@@ -385,7 +386,9 @@ class FrameResult:
     section_b_window: int = 0
     release: int = 0
     resume: int = 0
+    search_sample: int = 0
     reentry: int = 0
+    reentry_latest: int = 0
     settled: bool = True
     tracked_start: bool = False
 
@@ -407,7 +410,6 @@ class StreamModel:
         rate,
         sample_w=16,
         job_samples=8,
-        reentry_margin=16,
         next_cfg=None,
         arrival_cycles=None,
         fft_wait=0,
@@ -422,7 +424,6 @@ class StreamModel:
         self.reference = reference
         self.rate = rate
         self.job_samples = job_samples
-        self.reentry_margin = reentry_margin
         if arrival_cycles is None:
             arrival_cycles = np.arange(self.count, dtype=np.int64) * int(CLOCK_HZ) // int(rate)
         self.arrival_cycles = np.asarray(arrival_cycles, dtype=np.int64)
@@ -597,7 +598,7 @@ class StreamModel:
             cp = self.cfg.cp
             plateau_start = frame.decision.first_peak - (256 + 2 * cp)
             earliest = plateau_start - (256 + cp)
-            if earliest <= previous.reentry:
+            if earliest <= previous.reentry_latest:
                 frame.settled = False
 
     def decide(self, start, n0, end):
@@ -724,7 +725,18 @@ class StreamModel:
                 frac = fraction(first_half + second_half, far_chosen)
 
                 # the near window could sit on the first path's replica, so it takes the near peak
-                near_body = peak - 255 + int(lags[int(np.argmax(power))])
+                strongest_index = int(np.argmax(power))
+                near_body = peak - 255 + int(lags[strongest_index])
+
+                # A first path before sample 0 has no input time
+                if body - 256 - 2 * cp < 0:
+                    decision.lost = 1
+                    body = near_body
+                    frac = fraction(power, strongest_index)
+
+        # a near start before sample 0 keeps its place and takes the time of sample 0
+        if body - 256 - 2 * cp < 0:
+            decision.lost = 1
 
         decision.found = True
         decision.arrival_lag = arrival
@@ -877,12 +889,24 @@ class StreamModel:
                 for later in range(symbol + earliest, min(symbol + latest, cfg.symbols)):
                     either[later] = (-step, True) if later >= reach else (step, False)
 
-        # search resumes once the last window is read and the FRAME has left
+        # Search sample, unless the last window's read ends after it
         release = decision.section_b_body + 255 + int(np.ceil(DECISION_LATENCY * self.rate / CLOCK_HZ))
         frame.release = release
         frame.resume = decision.post_index + self.job_samples + 1
-        frame.reentry = max(last_end, release) + self.reentry_margin
+        frame.search_sample = last_end + 1 + 64 + cp
+        last_ready = self.arrival(last_end)
+        last_read = first_read(last_ready, leave, self.fft_wait) if read is None else read
+        frame.reentry = max(frame.search_sample, self.index_after(last_read.nominal + WINDOW_CYCLES))
+        frame.reentry_latest = max(frame.search_sample, self.index_after(last_read.high + WINDOW_CYCLES))
         return frame
+
+    def index_after(self, cycle):
+        """First sample index that arrives after the given case cycle."""
+        index = int(np.searchsorted(self.arrival_cycles, cycle, side="right"))
+        if index < self.count:
+            return index
+        last = self.count - 1
+        return last + (cycle - self.arrival(last)) // (int(CLOCK_HZ) // int(self.rate)) + 1
 
 
 def lag_sums_float(values, lag, window):

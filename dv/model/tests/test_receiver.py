@@ -445,3 +445,77 @@ def test_burst_end_while_tracking_gives_no_frame(table, reference, cp):
         result = rx.StreamModel(data.codes, config, reference, RATE_7MHZ).run()
         assert len(result.frames) == 1
         assert len(result.frames[0].symbols) == 12
+
+
+# Starts before sample 0
+
+
+def cut_stream(table, cut, **options):
+    spec = st.StreamSpec(tid=0, cp=32, rate=RATE_7MHZ, frames=1, data_symbols=3, snr_db=30.0, gap=900, seed=21, lead=0, **options)
+    data = st.build_stream(spec, table)
+    return data, data.codes[cut:]
+
+
+def test_near_start_before_sample_0_keeps_its_place(table, reference):
+    data, codes = cut_stream(table, 5)
+    result = rx.StreamModel(codes, rx.StreamConfig(cp_sel=1), reference, RATE_7MHZ).run()
+    decision = result.frames[0].decision
+    assert decision.far == 0
+    assert decision.lost == 1
+    assert decision.start_index == -5
+    assert decision.section_b_body == decision.near_body
+
+    times = list(range(1000, 1000 + len(codes)))
+    frame = expected.stream_records(0, result, times, np.arange(len(codes)))[0]
+    assert frame["start_time"] == 1000
+    assert frame["lost"] == 1
+
+
+def test_near_start_on_sample_0_is_not_lost(table, reference):
+    data, codes = cut_stream(table, 0)
+    decision = rx.StreamModel(codes, rx.StreamConfig(cp_sel=1), reference, RATE_7MHZ).run().frames[0].decision
+    assert decision.start_index == 0
+    assert decision.lost == 0
+
+
+def test_far_start_before_sample_0_takes_the_near_placement(table, reference):
+    # The first path starts 10 samples before the stream's first sample and the echo 14 us after it
+    data, codes = cut_stream(table, 10, static_taps=((0.0, 14.0), (0.0, 1.0)))
+    config = rx.StreamConfig(cp_sel=1, xcorr_early=48)
+    result = rx.StreamModel(codes, config, reference, RATE_7MHZ).run()
+    decision = result.frames[0].decision
+    assert decision.far == 1
+    assert decision.lost == 1
+    assert decision.section_b_body == decision.near_body
+    assert decision.start_index == decision.near_body - 256 - 2 * 32
+    assert abs(decision.start_index - (round(14e-6 * RATE_7MHZ) - 10)) <= 1
+
+    # the same path from sample 0 on is placed far and keeps its time
+    data, codes = cut_stream(table, 0, static_taps=((0.0, 14.0), (0.0, 1.0)))
+    decision = rx.StreamModel(codes, config, reference, RATE_7MHZ).run().frames[0].decision
+    assert decision.far == 1
+    assert decision.lost == 0
+    assert decision.start_index == 0
+
+
+# Search sample after a tracked frame
+
+
+def test_search_sample_follows_the_last_window(table, reference):
+    spec, data = clean_stream(table, 32, frames_count=1)
+    result = rx.StreamModel(data.codes, rx.StreamConfig(cp_sel=1, symbols=3), reference, RATE_7MHZ).run()
+    frame = result.frames[0]
+    assert frame.search_sample == frame.windows[-1] + 320 + 32
+    assert frame.release + 16 < frame.search_sample
+    assert frame.reentry == frame.search_sample
+
+
+@pytest.mark.parametrize("symbols", [0, 1])
+def test_search_waits_for_a_late_frame_release(table, reference, symbols):
+    spec, data = clean_stream(table, 32, rate=RATE_10MHZ, frames_count=1)
+    result = rx.StreamModel(data.codes, rx.StreamConfig(cp_sel=1, symbols=symbols), reference, RATE_10MHZ).run()
+    frame = result.frames[0]
+    last = frame.windows[-1] if symbols else frame.section_b_window
+    assert frame.search_sample == last + 320 + 32
+    assert frame.search_sample < frame.release
+    assert frame.release < frame.reentry <= frame.release + 16
