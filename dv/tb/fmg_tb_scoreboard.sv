@@ -22,6 +22,7 @@ module fmg_tb_scoreboard
     real             arrival_margin;
     bit              settled;
     bit              low_ambiguous;
+    bit              lost;
     int unsigned     first_symbol;
     int unsigned     num_symbols;
     int unsigned     cp;
@@ -158,6 +159,7 @@ module fmg_tb_scoreboard
     real arrival_margin;
     int unsigned settled;
     int unsigned ambiguous;
+    int unsigned lost;
     logic [63:0] alternate;
     int k;
     real re;
@@ -177,7 +179,7 @@ module fmg_tb_scoreboard
         automatic exp_frame_t f;
         code = $sscanf(
             line,
-            "FRAME %d %d %h %d %e %e %d %d %e %e %d %d",
+            "FRAME %d %d %h %d %e %e %d %d %e %e %d %d %d",
             tid,
             number,
             stamp,
@@ -189,9 +191,10 @@ module fmg_tb_scoreboard
             peak_margin,
             arrival_margin,
             settled,
-            ambiguous
+            ambiguous,
+            lost
         );
-        if (code != 12 || tid >= NUM_SLOTS) begin
+        if (code != 13 || tid >= NUM_SLOTS) begin
           error($sformatf("bad FRAME line in %s: %s", path, line));
           continue;
         end
@@ -206,6 +209,7 @@ module fmg_tb_scoreboard
         f.arrival_margin = arrival_margin;
         f.settled = settled != 0;
         f.low_ambiguous = ambiguous != 0;
+        f.lost = lost != 0;
         f.first_symbol = exp_symbols[tid].size();
         f.num_symbols = 0;
         f.cp = truth_cp[tid].exists(number) ? truth_cp[tid][number] : 0;
@@ -525,6 +529,10 @@ module fmg_tb_scoreboard
     if (position == model_position && !header.quality.far_path && model_quality.far_path)
       error($sformatf("%s: far clear, the model sets it", tag));
     if (header.quality.late && !late_expected) error($sformatf("%s: late set", tag));
+    // A far start that has left the history also sets lost, which the model does not follow
+    if (f.lost && !header.far_lost) error($sformatf("%s: lost clear, the model sets it", tag));
+    if (header.far_lost && !f.lost && !header.quality.far_path)
+      error($sformatf("%s: lost set without far, the model has it clear", tag));
     // The model flags a metric too close to 2 THR128 for the low bit to be defined
     if (position == model_position && f.low_ambiguous) lows_ambiguous++;
     else if (position == model_position && header.quality.low_metric != model_quality.low_metric)

@@ -61,7 +61,7 @@ def write_truth(path, truth):
 RECORD_FIELDS = {
     "FRAME": (
         "tid", "frame", "start_time", "start_index", "frac", "cfo", "quality",
-        "release", "peak_margin", "arrival_margin", "settled", "ambiguous",
+        "release", "peak_margin", "arrival_margin", "settled", "ambiguous", "lost",
     ),
     "SYMBOL": ("tid", "symbol", "start_time", "start_index", "frac", "cfo", "phase", "frame", "ambiguous", "alternate_time"),
     "SC": ("tid", "symbol", "k", "re", "im", "rel", "power"),
