@@ -336,6 +336,12 @@ def random_streams(count, seed):
     return streams
 
 
+def renumbered(item, tid):
+    """The same stream on another TID, at its own arrival cycles."""
+    offset = item.spec.tid if item.spec.cycle_offset is None else item.spec.cycle_offset
+    return replace(item, spec=replace(item.spec, tid=tid, cycle_offset=offset))
+
+
 def matrix_large_cases(part=0):
     seed = 70000 + 1000 * part
     return [
@@ -344,6 +350,11 @@ def matrix_large_cases(part=0):
             "32 streams with random prefix, rate, channel, SNR, CFO, level and fine-timing settings",
             random_streams(32, 82000),
             large=True,
+        ),
+        Case(
+            "random32_15",
+            "stream 15 of random32 alone, as stream 0",
+            [renumbered(random_streams(32, 82000)[15], 0)],
         ),
         Case(
             "aligned32_far",
