@@ -566,7 +566,8 @@ module fmg_tb_scoreboard
     if (position == model_position) begin
       release_cycle = case_base + f.release_cycle;
     end
-    if (position >= 0 && f.cp != 0) begin
+    // A start before sample 0 carries the time of sample 0, so its position does not give F
+    if (position >= 0 && f.cp != 0 && !(header.far_lost && position == 0)) begin
       automatic longint last_b = position + 511 + 2 * longint'(f.cp);
       if (last_b < longint'(sent_cycle[stream].size())) begin
         if (!optional && header.epoch != epoch_at(stream, sent_cycle[stream][last_b]))
