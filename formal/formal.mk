@@ -23,7 +23,9 @@ FORMAL_PROOFS := \
   out_buf:records \
   out_buf:cover \
   regs_counters:prove \
-  regs_counters:cover
+  regs_counters:cover \
+  pilot_busy:prove \
+  pilot_busy:cover
 
 # Harness runs in Verilator with random stimulus, each with its unit's sources
 FORMAL_SIMS := ingress ft_queue fft_reorder history
