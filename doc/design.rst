@@ -289,6 +289,20 @@ the next one, the window in between would otherwise call the same slip a
 second time. The reader also counts ``SLIPS``, so that an ignored slip is
 never counted.
 
+A found decision replaces the stream's frame without a new epoch, so the
+epoch alone cannot tell a slip or a "frame done" event of the replaced frame
+from one of the new frame. Both therefore carry a frame tag, the two low
+bits of the frame count that every window already has in its FFT tag. The
+reader takes a slip only when its tag equals the low bits of the stream's
+current frame count, and never in the cycle in which a decision for the
+same stream arrives. The scheduler keeps the tag of the frame it tracks,
+set when it applies the found decision, and a "frame done" event with any
+other tag leaves the stream alone. Two bits are plenty. Two found decisions
+of a stream lie at least a plateau, a WAIT_B and a job apart (280 samples,
+about 9,000 cycles), while a window's slip or end follows its launch by at
+most about 3,000 cycles, so a tag cannot come round again while an event of
+the older frame is still on its way.
+
 The output buffer keeps SYMBOL records in a 512-beat RAM FIFO and pending
 FRAME headers in one slot per stream. An age matrix orders headers that
 become due together. A header waits while any earlier record of its own

@@ -202,12 +202,16 @@ symbols follow. A frame's prefix, BACKOFF, symbol count and CFO are fixed
 by its decision, so a working set copied later does not change its
 windows.
 
-The earlier frame keeps the stream's epoch, which leaves two effects. A
-slip that the earlier frame's last started window posts after the new
-frame's section-B window has started moves the new frame's windows by one
-sample. If that last window ends after the new frame was found, its end
-takes the stream from TRACK to SEARCH while the new frame is read (only
-STATE shows it, and the sums are cleared once).
+No slip or state change of an earlier frame reaches a later one. A slip
+called by a window of the earlier frame is dropped once the new frame's
+decision has reached the window reader, and is not counted in ``SLIPS``,
+even when it is posted after the new frame's section-B window has started.
+The end of the earlier frame's last window no longer closes a frame, so it
+cannot take the stream from TRACK to SEARCH while the new frame is read.
+For example, a frame whose last symbol window was started just before the
+decision of a newer frame still sends that SYMBOL record (it is optional,
+see below), and if the window calls a slip, the new frame's windows stay
+where its decision put them.
 
 The stream does not search from a plateau's first sample to its job's
 decision. A preamble whose section A ends in that time is missed. With a
@@ -780,6 +784,7 @@ restart and windows, tokens or records          each is discarded where found (`
 restart and RESTART again in the same round     one restart
 slip and a window being read                    the slip applies to the next window not yet started
 a frame found while another has windows due     the earlier frame's windows not yet started are dropped
+slip or last window of a replaced frame          no effect on the new frame, not counted
 last window read and a plateau start together   PLATEAU
 table write or BUILD while not IDLE             ``pslverr``, no effect
 BUILD while a build runs                        not IDLE, so ``pslverr``

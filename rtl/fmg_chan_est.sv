@@ -316,7 +316,7 @@ module fmg_chan_est
       .eq_busy         (eq_busy)
   );
 
-  // Symbol slip, posted with the window's own epoch
+  // Symbol slip, posted with the window's own epoch and frame
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chan_win_slip_valid <= 1'b0;
@@ -327,6 +327,7 @@ module fmg_chan_est
         chan_win_slip <= '{
             stream: pending_q[tracked_q].info.tag.stream,
             epoch: pending_q[tracked_q].info.tag.epoch,
+            frame: pending_q[tracked_q].info.tag.frame_count[FRAME_TAG_W-1:0],
             symbol: pending_q[tracked_q].info.tag.symbol,
             later: pilot_later
         };

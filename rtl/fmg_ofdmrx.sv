@@ -108,7 +108,7 @@ module fmg_ofdmrx
   logic                                     ft_out_header_valid;
   header_entry_t                            ft_out_header;
   stream_event_t                            out_win_header_sent;
-  stream_event_t                            win_sched_done;
+  frame_event_t                             win_sched_done;
 
   // FFT and symbol path
   logic                                     win_fft_valid;

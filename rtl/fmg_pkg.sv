@@ -53,6 +53,14 @@ package fmg_pkg;
   // Output stream
   localparam int unsigned OUT_DATA_W = 128;
   localparam int unsigned FRAME_COUNT_W = 16;
+
+  // Frame tag on slips and window ends, the low bits of the frame count. Two
+  // found frames of a stream are at least a plateau and a job apart (about
+  // 9,000 cycles), and a window's slip or end leaves within about 3,000
+  // cycles of its launch, so two bits never alias.
+  localparam int unsigned FRAME_TAG_W = 2;
+
+  typedef logic [FRAME_TAG_W-1:0] frame_tag_t;
   localparam int unsigned SYMBOL_INDEX_W = 8;
 
   // Per-stream configuration fields
@@ -237,6 +245,7 @@ package fmg_pkg;
   typedef struct packed {
     logic [STREAM_W-1:0]       stream;
     logic [EPOCH_W-1:0]        epoch;
+    frame_tag_t                frame;
     logic [SYMBOL_INDEX_W-1:0] symbol;
     logic                      later;
   } slip_t;
@@ -354,6 +363,14 @@ package fmg_pkg;
     logic [STREAM_W-1:0]   stream;
     logic [EPOCH_W-1:0]    epoch;
   } stream_event_t;
+
+  // Stream event of one frame
+  typedef struct packed {
+    logic                  valid;
+    logic [STREAM_W-1:0]   stream;
+    logic [EPOCH_W-1:0]    epoch;
+    frame_tag_t            frame;
+  } frame_event_t;
 
   // Output record beat from the equalizer
   typedef struct packed {

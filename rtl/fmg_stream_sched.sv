@@ -54,12 +54,13 @@ module fmg_stream_sched
     output logic         sched_cfo_valid,
     output cfo_request_t sched_cfo_request,
 
-    input logic          ft_sched_decision_valid,
-    // The stream needs only the stream, epoch and found fields of a decision
+    input logic         ft_sched_decision_valid,
+    // The stream needs only the stream, epoch, found and frame count fields
+    // of a decision
     /* verilator lint_off UNUSEDSIGNAL */
-    input decision_t     ft_sched_decision,
+    input decision_t    ft_sched_decision,
     /* verilator lint_on UNUSEDSIGNAL */
-    input stream_event_t win_sched_done,
+    input frame_event_t win_sched_done,
 
     output stream_state_e sched_regs_state[NUM_SLOTS],
     output logic          sched_regs_busy,
@@ -171,6 +172,9 @@ module fmg_stream_sched
   logic          [NUM_SLOTS-1:0] done_pending_q;
   logic          [  EPOCH_W-1:0] done_epoch_q       [NUM_SLOTS];
   logic          [    THR_W-1:0] thr64_q            [NUM_SLOTS];
+  frame_tag_t                    track_frame_q      [NUM_SLOTS];
+  frame_tag_t                    decision_frame_q   [NUM_SLOTS];
+  frame_tag_t                    done_frame_q       [NUM_SLOTS];
 
   // Stage 1: slot context and posted restart
   logic                          live_s1;
@@ -412,6 +416,7 @@ module fmg_stream_sched
   logic                            decision_seen_s23;
   logic                            decision_current_s23;
   logic                            decision_found_s23;
+  frame_tag_t                      decision_frame_s23;
   logic                            done_current_s23;
 
   assign cp_c            = cp_length(context_read.cfg.cp_sel);
@@ -441,7 +446,10 @@ module fmg_stream_sched
     decision_seen_s23 <= decision_seen_c;
     decision_current_s23 <= (decision_epoch_q[token_result.stream] == token_result.epoch);
     decision_found_s23 <= decision_found_q[token_result.stream];
-    done_current_s23 <= done_seen_c && (done_epoch_q[token_result.stream] == token_result.epoch);
+    decision_frame_s23 <= decision_frame_q[token_result.stream];
+    // The end of a replaced frame's last window leaves the new frame alone
+    done_current_s23 <= done_seen_c && (done_epoch_q[token_result.stream] == token_result.epoch)
+        && (done_frame_q[token_result.stream] == track_frame_q[token_result.stream]);
   end
 
   // Stage 23: state machine and write-back
@@ -453,6 +461,7 @@ module fmg_stream_sched
   logic                         resume_search;
   logic                         fresh_context;
   logic                         post_job;
+  logic                         take_frame;
   logic                         count_false;
   logic                         count_stale;
   logic            [FILL_W-1:0] fill_next;
@@ -470,6 +479,7 @@ module fmg_stream_sched
     enter_search = 1'b0;
     resume_search = 1'b0;
     post_job = 1'b0;
+    take_frame = 1'b0;
     count_false = 1'b0;
     count_stale = decision_seen_s23 && !(token_update.state == ST_JOB && decision_current_s23);
 
@@ -529,6 +539,7 @@ module fmg_stream_sched
         if (decision_seen_s23 && decision_current_s23) begin
           if (decision_found_s23) begin
             state_next = ST_TRACK;
+            take_frame = 1'b1;
             context_write.tracking = 1'b1;
             context_write.track_r128 = context_base.best_r128;
           end else if (context_write.tracking) begin
@@ -600,6 +611,9 @@ module fmg_stream_sched
           decision_epoch_q[s]   <= '0;
           done_pending_q[s]     <= 1'b0;
           done_epoch_q[s]       <= '0;
+          track_frame_q[s]      <= '0;
+          decision_frame_q[s]   <= '0;
+          done_frame_q[s]       <= '0;
         end else begin
           enable_prev <= regs_all_enable[s];
 
@@ -614,6 +628,7 @@ module fmg_stream_sched
             decision_pending_q[s] <= 1'b1;
             decision_found_q[s]   <= ft_sched_decision.found;
             decision_epoch_q[s]   <= ft_sched_decision.epoch;
+            decision_frame_q[s]   <= ft_sched_decision.frame_count[FRAME_TAG_W-1:0];
           end else if (take_events_here) begin
             decision_pending_q[s] <= 1'b0;
           end
@@ -621,6 +636,7 @@ module fmg_stream_sched
           if (done_here) begin
             done_pending_q[s] <= 1'b1;
             done_epoch_q[s]   <= win_sched_done.epoch;
+            done_frame_q[s]   <= win_sched_done.frame;
           end else if (take_events_here) begin
             done_pending_q[s] <= 1'b0;
           end
@@ -630,6 +646,9 @@ module fmg_stream_sched
             epoch_q[s] <= token_update.epoch;
             index_q[s] <= index_next_s23;
             fill_q[s]  <= fill_next;
+            if (take_frame) begin
+              track_frame_q[s] <= decision_frame_s23;
+            end
             if (fresh_context) begin
               cp_sel_q[s] <= cfg_snapshot.cp_sel;
               thr64_q[s]  <= cfg_snapshot.thr64;
@@ -650,6 +669,9 @@ module fmg_stream_sched
       assign decision_epoch_q[s]   = '0;
       assign done_pending_q[s]     = 1'b0;
       assign done_epoch_q[s]       = '0;
+      assign track_frame_q[s]      = '0;
+      assign decision_frame_q[s]   = '0;
+      assign done_frame_q[s]       = '0;
     end
 
     assign sched_all_epoch[s]  = epoch_q[s];

@@ -42,9 +42,9 @@ module fmg_win_reader
     output fft_tag_t win_fft_tag,
     output cplx16_t  win_fft_sample,
 
-    output stream_event_t win_sched_done,
-    output logic          win_regs_busy,
-    output count_bus_t    win_regs_count
+    output frame_event_t win_sched_done,
+    output logic         win_regs_busy,
+    output count_bus_t   win_regs_count
 );
 
   // Sample indices are kept modulo 2^16, far beyond the history's reach
@@ -127,6 +127,7 @@ module fmg_win_reader
   logic                                               fill_last;
   logic        [     STREAM_W-1:0]                    fill_stream;
   logic        [      EPOCH_W-1:0]                    fill_epoch;
+  logic        [  FRAME_TAG_W-1:0]                    fill_frame;
   logic                                               discard_valid;
   logic        [     STREAM_W-1:0]                    discard_stream;
   logic                                               discard_ready;
@@ -145,8 +146,12 @@ module fmg_win_reader
   assign slip_live = chan_win_slip.epoch == sched_all_epoch[slip_stream];
   // A window read before the stream's last slip took effect would call that
   // slip again, so only windows from the first one read with it are heard.
+  // A slip of a replaced frame, or one meeting the decision that replaces
+  // it, changes nothing and is not counted.
   assign slip_take   = chan_win_slip_valid && slip_live && active_q[slip_stream] &&
       epoch_q[slip_stream] == chan_win_slip.epoch &&
+      chan_win_slip.frame == frame_q[slip_stream][FRAME_TAG_W-1:0] &&
+      !(decision_take && ft_win_decision.stream == slip_stream) &&
       SYMBOLS_W'(chan_win_slip.symbol) >= settled_q[slip_stream];
   assign slip_stale = chan_win_slip_valid && !slip_live;
 
@@ -361,6 +366,7 @@ module fmg_win_reader
       .fill_last      (fill_last),
       .fill_stream    (fill_stream),
       .fill_epoch     (fill_epoch),
+      .fill_frame     (fill_frame),
       .discard_valid  (discard_valid),
       .discard_stream (discard_stream),
       .discard_ready  (discard_ready),
@@ -388,6 +394,7 @@ module fmg_win_reader
       win_sched_done.valid  <= (fill_done && fill_last) || (launch_take && launch_evict && launch_last);
       win_sched_done.stream <= fill_done ? fill_stream : launch_stream;
       win_sched_done.epoch <= fill_done ? fill_epoch : epoch_q[launch_stream];
+      win_sched_done.frame <= fill_done ? fill_frame : frame_q[launch_stream][FRAME_TAG_W-1:0];
 
       win_regs_count <= '0;
       win_regs_count[CNT_EVICTED].valid  <= (fill_done && fill_evicted) || (launch_take && launch_evict);

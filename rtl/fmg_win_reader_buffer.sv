@@ -25,14 +25,15 @@ module fmg_win_reader_buffer
     output logic                         launch_ready,
 
     // Fill result and stale discards
-    output logic                fill_done,
-    output logic                fill_evicted,
-    output logic                fill_last,
-    output logic [STREAM_W-1:0] fill_stream,
-    output logic [ EPOCH_W-1:0] fill_epoch,
-    output logic                discard_valid,
-    output logic [STREAM_W-1:0] discard_stream,
-    input  logic                discard_ready,
+    output logic                      fill_done,
+    output logic                      fill_evicted,
+    output logic                      fill_last,
+    output logic       [STREAM_W-1:0] fill_stream,
+    output logic       [ EPOCH_W-1:0] fill_epoch,
+    output frame_tag_t                fill_frame,
+    output logic                      discard_valid,
+    output logic       [STREAM_W-1:0] discard_stream,
+    input  logic                      discard_ready,
 
     // History and table reads
     output hist_req_t             win_hist_req,
@@ -217,6 +218,7 @@ module fmg_win_reader_buffer
       fill_last         <= 1'b0;
       fill_stream       <= '0;
       fill_epoch        <= '0;
+      fill_frame        <= '0;
     end else begin
       fill_done <= 1'b0;
       unique case (fill_state_q)
@@ -261,6 +263,7 @@ module fmg_win_reader_buffer
             fill_last    <= bank_info_q[fill_bank_q].last;
             fill_stream  <= bank_info_q[fill_bank_q].tag.stream;
             fill_epoch   <= bank_info_q[fill_bank_q].tag.epoch;
+            fill_frame   <= bank_info_q[fill_bank_q].tag.frame_count[FRAME_TAG_W-1:0];
           end
         end
       endcase

@@ -53,7 +53,7 @@ module tb_fmg_stream_sched
   cfo_request_t                               sched_cfo_request;
   logic                                       ft_sched_decision_valid;
   decision_t                                  ft_sched_decision;
-  stream_event_t                              win_sched_done;
+  frame_event_t                               win_sched_done;
   stream_state_e                              sched_regs_state        [NUM_SLOTS];
   logic                                       sched_regs_busy;
   count_bus_t                                 sched_regs_count;
@@ -119,7 +119,7 @@ module tb_fmg_stream_sched
     logic [31:0]        restart;
     logic               decision_valid;
     decision_t          decision;
-    stream_event_t      done;
+    frame_event_t       done;
   } port_record_t;
 
   port_record_t        rec             [     RING];
@@ -148,10 +148,13 @@ module tb_fmg_stream_sched
     logic               found;
     logic               then_real;
     logic [EPOCH_W-1:0] real_epoch;
+    frame_tag_t         frame;
   } event_plan_t;
 
   event_plan_t          decision_plan       [NUM_SLOTS];
   event_plan_t          done_plan           [NUM_SLOTS];
+  event_plan_t          replaced_done_plan  [NUM_SLOTS];
+  logic          [15:0] frames_found        [NUM_SLOTS];
   longint               enable_changed      [NUM_SLOTS];
   longint               enable_back         [NUM_SLOTS];
 
@@ -174,6 +177,7 @@ module tb_fmg_stream_sched
   logic                 m_restarted         [NUM_SLOTS];
   logic                 m_tracking          [NUM_SLOTS];
   logic          [39:0] m_track_r128        [NUM_SLOTS];
+  frame_tag_t           m_track_frame       [NUM_SLOTS];
 
   longint               cycle;
   longint               release_cycle;
@@ -198,6 +202,7 @@ module tb_fmg_stream_sched
   int unsigned          stat_recovered;
   int unsigned          stat_quiet;
   int unsigned          stat_back_to_track;
+  int unsigned          stat_replaced_done;
 
   function automatic port_record_t empty_record();
     port_record_t r;
@@ -370,7 +375,8 @@ module tb_fmg_stream_sched
     logic          decision_seen;
     decision_t     decision;
     logic          done_seen;
-    stream_event_t done;
+    frame_event_t  done;
+    logic          done_current;
     logic          post;
     logic          count_false;
     logic          count_stale;
@@ -507,7 +513,11 @@ module tb_fmg_stream_sched
     enter       = 1'b0;
     count_stale = decision_seen && !(state_before == ST_JOB && decision.epoch == m_epoch[s]);
     resume      = 1'b0;
-    if (done_seen && done.epoch == m_epoch[s]) begin
+    done_current = done_seen && done.epoch == m_epoch[s] && done.frame == m_track_frame[s];
+    if (done_seen && done.epoch == m_epoch[s] && !done_current && state_before == ST_TRACK) begin
+      stat_replaced_done++;
+    end
+    if (done_current) begin
       m_tracking[s] = 1'b0;
     end
     case (state_before)
@@ -525,7 +535,7 @@ module tb_fmg_stream_sched
           if (state_before == ST_TRACK) begin
             stat_track_plateaus++;
           end
-        end else if (state_before == ST_TRACK && done_seen && done.epoch == m_epoch[s]) begin
+        end else if (state_before == ST_TRACK && done_current) begin
           enter = 1'b1;
           stat_done++;
         end
@@ -566,6 +576,7 @@ module tb_fmg_stream_sched
             m_state[s] = ST_TRACK;
             m_tracking[s] = 1'b1;
             m_track_r128[s] = m_best_r128[s];
+            m_track_frame[s] = decision.frame_count[FRAME_TAG_W-1:0];
             stat_found++;
             if (m_from_track[s]) begin
               stat_replaced++;
@@ -657,11 +668,14 @@ module tb_fmg_stream_sched
       m_from_track[s]   = 1'b0;
       m_tracking[s]     = 1'b0;
       m_track_r128[s]   = '0;
+      m_track_frame[s]  = '0;
       m_restarted[s]    = 1'b0;
       standin_best[s]   = 0;
       standin_metric[s] = -1;
       decision_plan[s]  = '{default: '0};
       done_plan[s]      = '{default: '0};
+      replaced_done_plan[s] = '{default: '0};
+      frames_found[s]   = '0;
     end
     for (int i = 0; i < RING; i++) begin
       sample_due_valid[i] = 1'b0;
@@ -784,6 +798,7 @@ module tb_fmg_stream_sched
         ft_sched_decision.stream = 5'(s);
         ft_sched_decision.epoch  = decision_plan[s].epoch;
         ft_sched_decision.found  = decision_plan[s].found;
+        ft_sched_decision.frame_count = frames_found[s];
         if (decision_plan[s].then_real) begin
           decision_plan[s].then_real = 1'b0;
           decision_plan[s].epoch     = decision_plan[s].real_epoch;
@@ -791,6 +806,15 @@ module tb_fmg_stream_sched
         end else begin
           decision_plan[s].active = 1'b0;
           if (decision_plan[s].found) begin
+            // The replaced frame's last window can still end, after the new
+            // frame has been taken
+            if (done_plan[s].active && !done_plan[s].then_real) begin
+              replaced_done_plan[s] = done_plan[s];
+              // Drawn from the cycle, so that the other draws stay as they were
+              replaced_done_plan[s].due = cycle + 40 + (cycle * 7 + s * 131) % 3000;
+            end
+            done_plan[s].frame = frames_found[s][FRAME_TAG_W-1:0];
+            frames_found[s]++;
             done_plan[s].active = 1'b1;
             done_plan[s].real_epoch = decision_plan[s].epoch;
             done_plan[s].then_real = $urandom_range(0, 99) < 15;
@@ -805,10 +829,19 @@ module tb_fmg_stream_sched
           end
         end
       end
+      if (!win_sched_done.valid && replaced_done_plan[s].active &&
+          replaced_done_plan[s].due <= cycle) begin
+        win_sched_done.valid  = 1'b1;
+        win_sched_done.stream = 5'(s);
+        win_sched_done.epoch  = replaced_done_plan[s].epoch;
+        win_sched_done.frame  = replaced_done_plan[s].frame;
+        replaced_done_plan[s].active = 1'b0;
+      end
       if (!win_sched_done.valid && done_plan[s].active && done_plan[s].due <= cycle) begin
         win_sched_done.valid  = 1'b1;
         win_sched_done.stream = 5'(s);
         win_sched_done.epoch  = done_plan[s].epoch;
+        win_sched_done.frame  = done_plan[s].frame;
         if (done_plan[s].then_real) begin
           done_plan[s].then_real = 1'b0;
           done_plan[s].epoch     = done_plan[s].real_epoch;
@@ -905,6 +938,7 @@ module tb_fmg_stream_sched
     stat_recovered      = 0;
     stat_quiet          = 0;
     stat_back_to_track  = 0;
+    stat_replaced_done  = 0;
     reset_left          = 0;
     resets              = 0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
@@ -926,6 +960,7 @@ module tb_fmg_stream_sched
       m_restarted[s] = 1'b0;
       m_tracking[s] = 1'b0;
       m_track_r128[s] = '0;
+      m_track_frame[s] = '0;
       standin_best[s] = 0;
       standin_metric[s] = -1;
       time_next[s] = 64'hffff_ffff_ffff_f000 + 64'(s) * 64'h100;
@@ -935,6 +970,8 @@ module tb_fmg_stream_sched
       plateau_length[s] = (s == 3) ? 420 : 30 + $urandom_range(0, 150);
       decision_plan[s] = '{default: '0};
       done_plan[s] = '{default: '0};
+      replaced_done_plan[s] = '{default: '0};
+      frames_found[s] = '0;
       enable_changed[s] = 0;
       enable_back[s] = -1;
       for (int c = 0; c < HIST_COLS; c++) begin
@@ -985,7 +1022,8 @@ module tb_fmg_stream_sched
     $display(
         "plateaus while tracking %0d (%0d too quiet), frames replaced %0d, after a restart %0d",
         stat_track_plateaus, stat_quiet, stat_replaced, stat_recovered);
-    $display("false decisions back to tracking %0d", stat_back_to_track);
+    $display("false decisions back to tracking %0d, replaced frames ending in TRACK %0d",
+             stat_back_to_track, stat_replaced_done);
     $display("restarts %0d disables %0d captures %0d prefix changes %0d masked %0d, %0d checks",
              stat_restarts, stat_disables, stat_captures, stat_cfg_changes, stat_masked, checks);
     check(stat_jobs > 5 && stat_found > 2 && stat_not_found > 0 && stat_done > 2, "too few frames");
@@ -998,6 +1036,7 @@ module tb_fmg_stream_sched
       check(stat_recovered > 0, "no frame found after a restart inside a frame");
       check(stat_quiet > 0 && stat_back_to_track > 0,
             "no quiet plateau or false decision in a frame");
+      check(stat_replaced_done > 0, "no replaced frame ending while the new one is tracked");
     end
     $display("PASS: %s", test_name);
     exit(0);

@@ -193,9 +193,9 @@ def main():
             common = ((common + 32768) % 65536) - 32768
             records.append((tag, frac, common, delta, out, models[stream].rel))
             if delta > 0.5:
-                slips.append((stream, epoch, symbol, 0))
+                slips.append((stream, epoch, tag["frame_count"], symbol, 0))
             elif delta < -0.5:
-                slips.append((stream, epoch, symbol, 1))
+                slips.append((stream, epoch, tag["frame_count"], symbol, 1))
 
     with open(args.out / "chan_windows.txt", "w") as handle:
         handle.write(f"{len(epochs)}\n")
@@ -222,8 +222,8 @@ def main():
                 exact_re = np.clip(value.real * FRAC, OUT_MIN, OUT_MAX)
                 exact_im = np.clip(value.imag * FRAC, OUT_MIN, OUT_MAX)
                 handle.write(f"{k} {rel[k % N]} {re} {im} {exact_re:.3f} {exact_im:.3f}\n")
-        for stream, epoch, symbol, later in slips:
-            handle.write(f"{stream} {epoch} {symbol} {later}\n")
+        for stream, epoch, frame_count, symbol, later in slips:
+            handle.write(f"{stream} {epoch} {frame_count} {symbol} {later}\n")
 
 
 if __name__ == "__main__":

@@ -204,10 +204,11 @@ module tb_fmg_chan_est;
       end
     end
     for (int s = 0; s < num_slips; s++) begin
-      void'($fscanf(handle, "%d %d %d %d", stream, epoch, symbol, later));
+      void'($fscanf(handle, "%d %d %d %d %d", stream, epoch, frame_count, symbol, later));
       expected_slip[s] = '{
           stream: STREAM_W'(stream),
           epoch: EPOCH_W'(epoch),
+          frame: FRAME_TAG_W'(frame_count),
           symbol: SYMBOL_INDEX_W'(symbol),
           later: later[0]
       };

@@ -31,7 +31,7 @@ module tb_fmg_win_reader;
   logic win_fft_inverse;
   fft_tag_t win_fft_tag;
   cplx16_t win_fft_sample;
-  stream_event_t win_sched_done;
+  frame_event_t win_sched_done;
   logic win_regs_busy;
   count_bus_t win_regs_count;
 
@@ -207,6 +207,7 @@ module tb_fmg_win_reader;
   window_t build_expected[$];
   int windows_seen = 0;
   int done_seen[STREAMS];
+  int done_frames[STREAMS][$];
   int count_evicted = 0;
   int count_stale = 0;
   int count_slips = 0;
@@ -237,7 +238,10 @@ module tb_fmg_win_reader;
       if (win_regs_count[CNT_EVICTED].valid) count_evicted++;
       if (win_regs_count[CNT_STALE].valid) count_stale++;
       if (win_regs_count[CNT_SLIPS].valid) count_slips++;
-      if (win_sched_done.valid) done_seen[win_sched_done.stream]++;
+      if (win_sched_done.valid) begin
+        done_seen[win_sched_done.stream]++;
+        done_frames[win_sched_done.stream].push_back(int'(win_sched_done.frame));
+      end
 
       if (win_fft_first) begin
         if (position != -1) fail("first inside a window");
@@ -384,11 +388,12 @@ module tb_fmg_win_reader;
     out_win_header_sent = '0;
   endtask
 
-  task automatic send_slip(int s, bit later, int symbol);
+  task automatic send_slip(int s, bit later, int symbol, int frame);
     @(negedge clk);
     chan_win_slip_valid  = 1'b1;
     chan_win_slip.stream = STREAM_W'(s);
     chan_win_slip.epoch  = sched_all_epoch[s];
+    chan_win_slip.frame  = FRAME_TAG_W'(frame);
     chan_win_slip.symbol = SYMBOL_INDEX_W'(symbol);
     chan_win_slip.later  = later;
     @(negedge clk);
@@ -449,12 +454,12 @@ module tb_fmg_win_reader;
     post_decision(0, w0, 3, CP_QUARTER, 1200, 7);
     expected[0].push_back(window(0, w0, w0, WIN_PREAMBLE, 0, 1200, 7));
     while (fed_windows[0] < 1) @(posedge clk);
-    send_slip(0, 1'b1, 0);
+    send_slip(0, 1'b1, 0, 7);
     expected[0].push_back(window(0, w0 + 321, w0, WIN_SYMBOL, 0, 1200, 7));
     send_header(0);
     while (fed_windows[0] < 2) @(posedge clk);
-    send_slip(0, 1'b0, 0);
-    send_slip(0, 1'b0, 0);
+    send_slip(0, 1'b0, 0, 7);
+    send_slip(0, 1'b0, 0, 7);
     expected[0].push_back(window(0, w0 + 640, w0, WIN_SYMBOL, 1, 1200, 7));
     expected[0].push_back(window(0, w0 + 960, w0, WIN_SYMBOL, 2, 1200, 7));
 
@@ -524,6 +529,31 @@ module tb_fmg_win_reader;
     end
     while (win_regs_busy) @(posedge clk);
 
+    // A frame replaced while the slip of its last window is on its way. The
+    // slip arrives after the new frame's section-B window and must not move
+    // the new frame's symbol window, nor count.
+    w0 = written[0] - 400;
+    post_decision(0, w0, 1, CP_QUARTER, 300, 10);
+    expected[0].push_back(window(0, w0, w0, WIN_PREAMBLE, 0, 300, 10));
+    expected[0].push_back(window(0, w0 + 320, w0, WIN_SYMBOL, 0, 300, 10));
+    send_header(0);
+    wait_written(0, w0 + 320 + 300);
+    while (expected[0].size() != 0) @(posedge clk);
+    w0 = written[0] - 350;
+    post_decision(0, w0, 1, CP_QUARTER, -700, 11);
+    expected[0].push_back(window(0, w0, w0, WIN_PREAMBLE, 0, -700, 11));
+    expected[0].push_back(window(0, w0 + 320, w0, WIN_SYMBOL, 0, -700, 11));
+    while (expected[0].size() != 1) @(posedge clk);
+    send_slip(0, 1'b1, 0, 10);
+    send_header(0);
+    while (expected[0].size() != 0) @(posedge clk);
+    while (win_regs_busy) @(posedge clk);
+    repeat (4) @(posedge clk);
+    if (done_frames[0].size() < 2 || done_frames[0][$-1] != 10 % 4 || done_frames[0][$] != 11 % 4)
+    begin
+      fail("window ends of the replaced and the new frame carry wrong frame tags");
+    end
+
     // A window overwritten while its columns are read is dropped
     w2 = written[2] - 1015;
     post_decision(2, w2, 0, CP_QUARTER, 0, 5);
@@ -561,7 +591,7 @@ module tb_fmg_win_reader;
     repeat (50) @(posedge clk);
 
     if (build_expected.size() != 0) fail("build window missing");
-    if (done_seen[0] != 2 || done_seen[1] != 2 || done_seen[2] != 3 || done_seen[3] != 3) begin
+    if (done_seen[0] != 4 || done_seen[1] != 2 || done_seen[2] != 3 || done_seen[3] != 3) begin
       fail($sformatf(
            "done events %0d %0d %0d %0d", done_seen[0], done_seen[1], done_seen[2], done_seen[3]));
     end
