@@ -322,6 +322,38 @@ read-modify-write uses. And one counter group is 1,024 bits, below the
 from flops anyway unless groups shared a word, and then events of
 different streams in one cycle would collide again.
 
+Restart spacing
+---------------
+
+An item that is checked against its stream's epoch only when it is taken
+(a queued job, a decision on its way to the stream, a FRAME header waiting
+for its release) must not meet the same 4-bit epoch value again after 16
+restarts. The longest such wait is a FRAME header, at most
+``DECISION_LATENCY`` = 26,400 cycles from its job's posting to its release.
+Window lists, pending FRAME headers in the output buffer and windows in the
+reader's banks are compared with the epoch every cycle or every scan round
+(32 cycles), so they are dropped long before a wrap.
+
+We make the wrap impossible by spacing a stream's epoch steps. A restart,
+a disable or an enable is applied in the stream's slot only when at least
+64 rounds (2,048 cycles) have passed since the stream's previous epoch step.
+Requests written in the meantime are merged into the one held request, and
+a disable followed by an enable within the hold leaves one restart. Fifteen
+steps then take at least 15 x 2,048 = 30,720 cycles, more than the 26,400
+cycles an item can wait, so an item never sees its own epoch value come
+round. Each stream needs a 6-bit round counter, loaded with 63 when its
+epoch steps and counted down in its own slot, 192 flops at 32 streams.
+
+The cost is restart latency. A first restart is still applied within one
+round, but a second one within 2,048 cycles of it waits for the hold to end.
+A disable that is held keeps the stream in its state, while the ingress
+drops its beats at once (counted in ``DISABLED``), so nothing reaches the
+stream in the meantime. The alternative, an epoch wide enough to outlast
+26,400 cycles at one step a round (10 bits), would widen every job, token,
+record and the FRAME header's 4-bit field, which software sees. This rule
+is not yet in the RTL, and the specification still applies every restart
+within one round.
+
 Resets
 ------
 
