@@ -690,7 +690,7 @@ file, so they never wait for the table RAM. The table is a RAM: a reset
 leaves its contents alone, and it powers up unknown.
 
 IRQ_STATUS bits: 0 overflow, 1 bad TID, 2 dropped record, 3 evicted window,
-4 late decision, 5 false detection, 6 frame found, 7 build done, 8 stale
+4 late decision, 5 false detection, 6 FRAME sent, 7 build done, 8 stale
 item discarded, 9 FRAME stalled by the sink.
 
 Per-stream registers
@@ -727,9 +727,9 @@ c     Name         Counts
 0     ACCEPTED     samples written to the input FIFO
 1     OVERFLOW     samples dropped on a full FIFO
 2     DISABLED     samples dropped because the stream was disabled
-3     FRAMES       frames found
+3     FRAMES       FRAME records sent on the output
 4     FALSE        false detections (plateau too long, metric below THR128)
-5     SYMBOLS      SYMBOL records produced, those later dropped included
+5     SYMBOLS      SYMBOL records sent on the output
 6     DROPPED      SYMBOL records dropped by the output buffer
 7     EVICTED      windows overwritten before they were read
 8     LATE         decisions released late
@@ -738,6 +738,15 @@ c     Name         Counts
 11    SLIPS        symbol slips
 12    FLUSHED      queued samples discarded on disable
 ===== ============ ==========================================================
+
+FRAMES and SYMBOLS count what left the block. A FRAME counts when its
+header beat is accepted by the sink, and a SYMBOL record when its last data
+beat is. A SYMBOL record dropped for a full buffer counts in ``DROPPED``
+only, and a FRAME header or SYMBOL record that a restart discards counts in
+``STALE`` only, so for every stream the records seen on ``m_axis`` since
+the counters were last cleared equal ``FRAMES`` and ``SYMBOLS`` exactly once
+the output is idle. Note that the ``frame`` field of a FRAME header counts found frames,
+so it also steps for a FRAME that a restart discarded.
 
 Restarts, epochs and resets
 ---------------------------

@@ -94,8 +94,6 @@ module fmg_chan_est
   logic                                 eq_start;
   logic                                 eq_bank_read;
   logic           [ BANK_ADDRESS_W-1:0] eq_bank_address;
-  logic                                 eq_symbol;
-  logic           [       STREAM_W-1:0] eq_symbol_stream;
   logic                                 eq_done;
   logic                                 eq_busy;
   symbol_tag_t                          eq_tag;
@@ -310,8 +308,6 @@ module fmg_chan_est
       .store_eq_data   (store_eq_data),
       .chan_out_valid  (chan_out_valid),
       .chan_out_beat   (chan_out_beat),
-      .eq_symbol       (eq_symbol),
-      .eq_symbol_stream(eq_symbol_stream),
       .eq_done         (eq_done),
       .eq_busy         (eq_busy)
   );
@@ -339,7 +335,6 @@ module fmg_chan_est
   always_comb begin
     chan_regs_count = '0;
     chan_regs_count[CNT_STALE] = '{valid: ls_stale, stream: ls_stale_stream};
-    chan_regs_count[CNT_SYMBOLS] = '{valid: eq_symbol, stream: eq_symbol_stream};
   end
 
   assign chan_regs_busy = ls_busy || (pending_valid_q != '0) || pilot_busy || second_busy_q

@@ -33,10 +33,8 @@ module fmg_equalizer
     output logic         chan_out_valid,
     output record_beat_t chan_out_beat,
 
-    output logic                eq_symbol,
-    output logic [STREAM_W-1:0] eq_symbol_stream,
-    output logic                eq_done,
-    output logic                eq_busy
+    output logic eq_done,
+    output logic eq_busy
 );
 
   // The angle path takes 2 + 20 cycles and the read path 1 + 4
@@ -290,14 +288,10 @@ module fmg_equalizer
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chan_out_valid   <= 1'b0;
-      chan_out_beat    <= '0;
-      eq_symbol        <= 1'b0;
-      eq_symbol_stream <= '0;
+      chan_out_valid <= 1'b0;
+      chan_out_beat  <= '0;
     end else begin
-      chan_out_valid   <= carrier_valid_q3 && ((carrier_index_q3 == '0) || carrier_index_q3[0]);
-      eq_symbol        <= carrier_valid_q3 && (carrier_index_q3 == '0);
-      eq_symbol_stream <= tag_q.stream;
+      chan_out_valid <= carrier_valid_q3 && ((carrier_index_q3 == '0) || carrier_index_q3[0]);
       if (carrier_valid_q3 && (carrier_index_q3 == '0)) begin
         chan_out_beat <= '{
             stream: tag_q.stream,

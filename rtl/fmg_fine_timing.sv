@@ -202,7 +202,10 @@ module fmg_fine_timing
   // Decision
   logic                                                 decide_start;
   logic                                                 decide_busy;
+  // FRAMES counts a FRAME when it leaves the block, in the output buffer
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                                                 count_frame;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                 count_false;
   logic                                                 count_late;
   logic                                                 count_stale;
@@ -694,8 +697,6 @@ module fmg_fine_timing
   // Counter events
   always_comb begin
     ft_regs_count = '0;
-    ft_regs_count[CNT_FRAMES].valid  = count_frame;
-    ft_regs_count[CNT_FRAMES].stream = count_stream;
     ft_regs_count[CNT_FALSE].valid   = count_false;
     ft_regs_count[CNT_FALSE].stream  = count_stream;
     ft_regs_count[CNT_LATE].valid    = count_late;

@@ -335,6 +335,8 @@ module fmg_out_buf
         valid: record_header && !record_stale && record_full,
         stream: chan_out_beat.stream
     };
+    out_regs_count[CNT_FRAMES] = '{valid: frame_accepted, stream: m_axis_tid};
+    out_regs_count[CNT_SYMBOLS] = '{valid: data_last_accepted, stream: m_axis_tid};
     out_regs_count[CNT_STALLED] = '{
         valid: frame_accepted && !out_frame_late_q && (sched_all_cycle != out_release_q),
         stream: m_axis_tid

@@ -939,29 +939,13 @@ module fmg_tb_top
         if (out_records[s][i].kind == REC_FRAME) frames_seen++;
         else symbols_seen++;
       end
-      if (counters[CNT_FRAMES] < frames_seen ||
-          counters[CNT_FRAMES] > frames_seen + u_scoreboard.header_drops_before(
-              s, cycle
-          ))
+      // FRAMES and SYMBOLS count the records that left the block
+      if (counters[CNT_FRAMES] != frames_seen)
         error($sformatf(
-              "stream %0d: FRAMES %0d, FRAME records %0d, restarts that may drop one %0d",
-              s,
-              counters[CNT_FRAMES],
-              frames_seen,
-              u_scoreboard.header_drops_before(
-                  s, cycle
-              )
-              ));
-      // A record discarded as stale may have been counted when it was made
-      if (counters[CNT_SYMBOLS] < symbols_seen ||
-          counters[CNT_SYMBOLS] > symbols_seen + counters[CNT_DROPPED] + counters[CNT_STALE])
+              "stream %0d: FRAMES %0d, FRAME records %0d", s, counters[CNT_FRAMES], frames_seen));
+      if (counters[CNT_SYMBOLS] != symbols_seen)
         error($sformatf(
-              "stream %0d: SYMBOLS %0d, SYMBOL records %0d, DROPPED %0d, STALE %0d",
-              s,
-              counters[CNT_SYMBOLS],
-              symbols_seen,
-              counters[CNT_DROPPED],
-              counters[CNT_STALE]
+              "stream %0d: SYMBOLS %0d, SYMBOL records %0d", s, counters[CNT_SYMBOLS], symbols_seen
               ));
       if (ready_always && (counters[CNT_DROPPED] != 0 || counters[CNT_STALLED] != 0))
         error($sformatf(

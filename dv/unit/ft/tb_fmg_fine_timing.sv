@@ -672,7 +672,8 @@ module tb_fmg_fine_timing;
 
       check(decisions == expected_decisions, $sformatf(
             "%0d decisions, expected %0d", decisions, expected_decisions));
-      check(count_frames == found_count, "CNT_FRAMES count");
+      // FRAMES is counted where the FRAME leaves, in the output buffer
+      check(count_frames == 0, "CNT_FRAMES events from the engine");
       check(count_false == false_count, "CNT_FALSE count");
       check(count_stale == expected_stale, $sformatf(
             "CNT_STALE %0d expected %0d", count_stale, expected_stale));

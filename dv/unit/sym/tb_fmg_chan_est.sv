@@ -64,7 +64,6 @@ module tb_fmg_chan_est;
   int                                        records_seen = 0;
   int                                        beat_in_record = -1;
   int                                        slips_seen = 0;
-  int                                        symbols_counted = 0;
   int                                        stale_counted = 0;
   int                                        errors = 0;
   longint                                    values_checked = 0;
@@ -257,14 +256,13 @@ module tb_fmg_chan_est;
     fft_chan_last  = 1'b0;
     repeat (3) @(negedge clk);
     if (chan_out_valid || chan_win_slip_valid || chan_regs_busy) fail("active in reset");
-    records_seen    = 0;
-    beat_in_record  = -1;
-    slips_seen      = 0;
-    symbols_counted = 0;
-    stale_counted   = 0;
-    values_checked  = 0;
-    square_sum      = 0.0;
-    peak_error      = 0.0;
+    records_seen   = 0;
+    beat_in_record = -1;
+    slips_seen     = 0;
+    stale_counted  = 0;
+    values_checked = 0;
+    square_sum     = 0.0;
+    peak_error     = 0.0;
   endtask
 
   // Records
@@ -363,10 +361,9 @@ module tb_fmg_chan_est;
         end
         slips_seen++;
       end
-      if (chan_regs_count[CNT_SYMBOLS].valid) symbols_counted++;
       if (chan_regs_count[CNT_STALE].valid) stale_counted++;
       for (int i = 0; i < NUM_COUNTERS; i++) begin
-        if (i != int'(CNT_SYMBOLS) && i != int'(CNT_STALE)) begin
+        if (i != int'(CNT_STALE)) begin
           check(!chan_regs_count[i].valid, "counter this unit does not own");
         end
       end
@@ -396,7 +393,6 @@ module tb_fmg_chan_est;
 
     check(records_seen == num_records, $sformatf("%0d records of %0d", records_seen, num_records));
     check(slips_seen == num_slips, $sformatf("%0d slips of %0d", slips_seen, num_slips));
-    check(symbols_counted == num_records, "CNT_SYMBOLS events");
     check(stale_counted == num_stale, "CNT_STALE events");
     rms = (values_checked > 0) ? $sqrt(square_sum / real'(values_checked)) : 0.0;
     $display("values %0d, error rms %.3f LSB, peak %.3f LSB", values_checked, rms, peak_error);

@@ -64,6 +64,8 @@ module tb_fmg_out_buf;
   int                                          dropped_counted = 0;
   int                                          stale_counted = 0;
   int                                          stalled_counted = 0;
+  int                                          frames_counted = 0;
+  int                                          symbols_counted = 0;
   int                                          frames_seen = 0;
   int                                          records_seen = 0;
   int                                          data_beat = -1;
@@ -265,6 +267,8 @@ module tb_fmg_out_buf;
       if (out_regs_count[CNT_DROPPED].valid) dropped_counted++;
       if (out_regs_count[CNT_STALE].valid) stale_counted++;
       if (out_regs_count[CNT_STALLED].valid) stalled_counted++;
+      if (out_regs_count[CNT_FRAMES].valid) frames_counted++;
+      if (out_regs_count[CNT_SYMBOLS].valid) symbols_counted++;
     end
   end
 
@@ -463,6 +467,10 @@ module tb_fmg_out_buf;
     check(stalled_counted == stalled_expected, $sformatf(
           "CNT_STALLED %0d against %0d", stalled_counted, stalled_expected));
     check(stalled_expected > 0, "no stalled header exercised");
+    check(frames_counted == frames_seen, $sformatf(
+          "CNT_FRAMES %0d against %0d FRAMEs sent", frames_counted, frames_seen));
+    check(symbols_counted == records_seen, $sformatf(
+          "CNT_SYMBOLS %0d against %0d SYMBOL records sent", symbols_counted, records_seen));
     $display("records %0d, headers %0d, stalled %0d, dropped %0d, stale %0d", records_seen,
              frames_seen, stalled_counted, dropped_counted, stale_counted);
     if (errors != 0) fail($sformatf("%0d mismatches", errors));
