@@ -508,11 +508,11 @@ module tb_fmg_stream_sched
     end
 
     // State machine
-    post        = 1'b0;
-    count_false = 1'b0;
-    enter       = 1'b0;
-    count_stale = decision_seen && !(state_before == ST_JOB && decision.epoch == m_epoch[s]);
-    resume      = 1'b0;
+    post         = 1'b0;
+    count_false  = 1'b0;
+    enter        = 1'b0;
+    count_stale  = decision_seen && !(state_before == ST_JOB && decision.epoch == m_epoch[s]);
+    resume       = 1'b0;
     done_current = done_seen && done.epoch == m_epoch[s] && done.frame == m_track_frame[s];
     if (done_seen && done.epoch == m_epoch[s] && !done_current && state_before == ST_TRACK) begin
       stat_replaced_done++;
@@ -665,17 +665,17 @@ module tb_fmg_stream_sched
       m_predicted_end[s] = 0;
       m_p128_b[s]        = '0;
       m_samples[s].delete();
-      m_from_track[s]   = 1'b0;
-      m_tracking[s]     = 1'b0;
-      m_track_r128[s]   = '0;
-      m_track_frame[s]  = '0;
-      m_restarted[s]    = 1'b0;
-      standin_best[s]   = 0;
-      standin_metric[s] = -1;
-      decision_plan[s]  = '{default: '0};
-      done_plan[s]      = '{default: '0};
+      m_from_track[s]       = 1'b0;
+      m_tracking[s]         = 1'b0;
+      m_track_r128[s]       = '0;
+      m_track_frame[s]      = '0;
+      m_restarted[s]        = 1'b0;
+      standin_best[s]       = 0;
+      standin_metric[s]     = -1;
+      decision_plan[s]      = '{default: '0};
+      done_plan[s]          = '{default: '0};
       replaced_done_plan[s] = '{default: '0};
-      frames_found[s]   = '0;
+      frames_found[s]       = '0;
     end
     for (int i = 0; i < RING; i++) begin
       sample_due_valid[i] = 1'b0;
@@ -794,10 +794,10 @@ module tb_fmg_stream_sched
       int unsigned s;
       s = (cycle + k) % NUM_STREAMS;
       if (!ft_sched_decision_valid && decision_plan[s].active && decision_plan[s].due <= cycle) begin
-        ft_sched_decision_valid  = 1'b1;
+        ft_sched_decision_valid = 1'b1;
         ft_sched_decision.stream = 5'(s);
-        ft_sched_decision.epoch  = decision_plan[s].epoch;
-        ft_sched_decision.found  = decision_plan[s].found;
+        ft_sched_decision.epoch = decision_plan[s].epoch;
+        ft_sched_decision.found = decision_plan[s].found;
         ft_sched_decision.frame_count = frames_found[s];
         if (decision_plan[s].then_real) begin
           decision_plan[s].then_real = 1'b0;
@@ -831,10 +831,10 @@ module tb_fmg_stream_sched
       end
       if (!win_sched_done.valid && replaced_done_plan[s].active &&
           replaced_done_plan[s].due <= cycle) begin
-        win_sched_done.valid  = 1'b1;
+        win_sched_done.valid = 1'b1;
         win_sched_done.stream = 5'(s);
-        win_sched_done.epoch  = replaced_done_plan[s].epoch;
-        win_sched_done.frame  = replaced_done_plan[s].frame;
+        win_sched_done.epoch = replaced_done_plan[s].epoch;
+        win_sched_done.frame = replaced_done_plan[s].frame;
         replaced_done_plan[s].active = 1'b0;
       end
       if (!win_sched_done.valid && done_plan[s].active && done_plan[s].due <= cycle) begin
