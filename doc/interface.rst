@@ -534,7 +534,8 @@ for zero. Then, with ``Z'p = sp Zp``:
    delta = angle(sum_{p in 13,38,63,88} Z'p conj(Z'-p)) * 256 / (2 pi 101)
 
 ``delta`` is the window's timing offset in samples (positive when the window
-starts late). When ``delta > 0.5`` the stream's windows that have not been
+starts late). The angle of a sum that is exactly zero is taken as zero, so a
+window of zeros gives ``phi = 0`` and ``delta = 0`` and calls no slip. When ``delta > 0.5`` the stream's windows that have not been
 read yet move one sample earlier, and when ``delta < -0.5`` one sample later
 (``SLIPS`` counts them). The slip reaches the first window of the stream
 whose read has not started when the slip is posted. With the FFT not

@@ -103,6 +103,9 @@ module fmg_chan_pilot
   logic signed [PAIR_SUM_W-1:0] slope_sum_re_q;
   logic signed [PAIR_SUM_W-1:0] slope_sum_im_q;
   logic slope_ready_q;
+  logic phase_zero_q;
+  logic slope_zero_q;
+  logic signed [TURN_W-1:0] slope_angle;
   cplx_eq_t pair_positive;
   cplx_eq_t pair_negative;
 
@@ -305,14 +308,28 @@ module fmg_chan_pilot
     end
   end
 
+  // A sum of exactly zero has no angle, and the CORDIC would still return
+  // one. We take it as zero, so that a window of zeros keeps the previous
+  // phase reference at zero and calls no slip.
+  always_ff @(posedge clk) begin
+    if (phase_ready_q) begin
+      phase_zero_q <= (phase_sum_re_q == '0) && (phase_sum_im_q == '0);
+    end
+    if (slope_ready_q) begin
+      slope_zero_q <= (slope_sum_re_q == '0) && (slope_sum_im_q == '0);
+    end
+  end
+
+  assign slope_angle = slope_zero_q ? '0 : vector_out_angle;
+
   always_ff @(posedge clk) begin
     if (vector_out_valid && (vector_out_side.kind == VECTOR_PHASE)) begin
-      phase_q <= vector_out_angle;
+      phase_q <= phase_zero_q ? '0 : vector_out_angle;
     end
     if (vector_out_valid && (vector_out_side.kind == VECTOR_SLOPE)) begin
-      slope_q1        <= vector_out_angle;
-      step_product_q1 <= vector_out_angle * STEP_FACTOR;
-      frac_product_q1 <= vector_out_angle * FRAC_FACTOR;
+      slope_q1        <= slope_angle;
+      step_product_q1 <= slope_angle * STEP_FACTOR;
+      frac_product_q1 <= slope_angle * FRAC_FACTOR;
     end
   end
 
