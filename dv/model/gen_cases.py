@@ -352,8 +352,23 @@ def level_rise_cases():
     ]
 
 
+def replace_cases():
+    # SYMBOLS reaches far past each burst, so the second preamble is found
+    # while the first frame is still read. The window then in the reader runs
+    # over the new burst and calls a slip, which must not move the new frame.
+    # The stream has no noise, so that windows over the gaps hold zeros, and
+    # seed 2482 draws gaps of 263 and 3,013 samples, which leaves the second
+    # frame room for all its windows.
+    item = stream(0, frames=2, config=StreamConfig(symbols=12), gap=0, gap_jitter=3500, seed=2482)
+    item.spec = replace(item.spec, data_symbols=2)
+    return [
+        Case("replace_slip", "a frame replaced while its last started window calls a slip", [item]),
+    ]
+
+
 def all_cases(part=0):
     cases = small_cases() + large_cases(part) + matrix_cases() + matrix_large_cases(part) + level_rise_cases()
+    cases += replace_cases()
     return {case.name: case for case in cases}
 
 
