@@ -206,8 +206,8 @@ No slip or state change of an earlier frame reaches a later one. A slip
 called by a window of the earlier frame is dropped once the new frame's
 decision has reached the window reader, and is not counted in ``SLIPS``,
 even when it is posted after the new frame's section-B window has started.
-The end of the earlier frame's last window no longer closes a frame, so it
-cannot take the stream from TRACK to SEARCH while the new frame is read.
+The end of the earlier frame's last window does not close the new frame, so
+it cannot take the stream from TRACK to SEARCH while the new frame is read.
 For example, a frame whose last symbol window was started just before the
 decision of a newer frame still sends that SYMBOL record (it is optional,
 see below), and if the window calls a slip, the new frame's windows stay
@@ -535,8 +535,9 @@ for zero. Then, with ``Z'p = sp Zp``:
 
 ``delta`` is the window's timing offset in samples (positive when the window
 starts late). The angle of a sum that is exactly zero is taken as zero, so a
-window of zeros gives ``phi = 0`` and ``delta = 0`` and calls no slip. When ``delta > 0.5`` the stream's windows that have not been
-read yet move one sample earlier, and when ``delta < -0.5`` one sample later
+window of zeros gives ``phi = 0`` and ``delta = 0`` and calls no slip. When
+``delta > 0.5`` the stream's windows that have not been read yet move one
+sample earlier, and when ``delta < -0.5`` one sample later
 (``SLIPS`` counts them). The slip reaches the first window of the stream
 whose read has not started when the slip is posted. With the FFT not
 queueing, that is the symbol after the next one at 11 Msps and the next one
@@ -746,8 +747,8 @@ beat is. A SYMBOL record dropped for a full buffer counts in ``DROPPED``
 only, and a FRAME header or SYMBOL record that a restart discards counts in
 ``STALE`` only, so for every stream the records seen on ``m_axis`` since
 the counters were last cleared equal ``FRAMES`` and ``SYMBOLS`` exactly once
-the output is idle. Note that the ``frame`` field of a FRAME header counts found frames,
-so it also steps for a FRAME that a restart discarded.
+the output is idle. Note that the ``frame`` field of a FRAME header counts
+found frames, so it also steps for a FRAME that a restart discarded.
 
 Restarts, epochs and resets
 ---------------------------
@@ -794,7 +795,7 @@ restart and windows, tokens or records          each is discarded where found (`
 restart and RESTART again in the same round     one restart
 slip and a window being read                    the slip applies to the next window not yet started
 a frame found while another has windows due     the earlier frame's windows not yet started are dropped
-slip or last window of a replaced frame          no effect on the new frame, not counted
+slip or last window of a replaced frame         no effect on the new frame, not counted
 last window read and a plateau start together   PLATEAU
 table write or BUILD while not IDLE             ``pslverr``, no effect
 BUILD while a build runs                        not IDLE, so ``pslverr``
