@@ -41,6 +41,18 @@ cycle. Each is held in a one-entry slot per stream and applied when the
 stream's own slot comes round, so every context field has exactly one
 writer.
 
+The "frame done" event also carries the low 16 bits of the frame's search
+sample. The window reader adds ``256 + CP + 64`` to the last window's start
+when it launches that window, and since the buffer fills one window at a
+time, one register is enough to hold the value until the fill ends. The
+scheduler keeps the event pending, slot after slot, until the stream's next
+sample is the search sample, and then switches to SEARCH with the usual
+clear. The event can never be more than ``64 + CP`` samples early, because
+the window is read only after its last sample is in. So we treat a
+difference of 1 to 255 as early and anything else as late, and a late
+event is taken in the slot it is seen. The bound checker asserts the
+128-sample lead on every event.
+
 TRACK shares the SEARCH branch of the state machine. The context keeps a
 ``tracking`` bit and the tracked frame's ``R128`` at its first peak, and the
 correlator returns the current ``R128`` with every result, so the power
@@ -148,6 +160,18 @@ is at the late edge and ``l_fa`` is late too (at ``S = 32``, ``E = 48`` and
 a 1/4 prefix). The snapshot therefore walks a thirteenth entry in the first
 four columns and keeps the time and arrival bits of positions 768 to 771
 in registers beside the buffer.
+
+After a reset the history RAM still holds old samples, and a span close to
+a stream's first sample reads them. The history therefore reports, with
+every response, whether the stream has written 1,024 samples since reset
+(``filled``). Until it has, an index with its top bit set lies before
+sample 0. The snapshot counts, for each column, how many of its leading
+entries are such positions and writes them as zeros, time and arrival bits
+included. The engine then tests ``F`` the same way: a far ``F`` counts as
+lost whatever the history answers, and a near ``F`` takes its time
+and arrival bits from sample 0, which lies inside the span. We keep the flag
+sticky, so that the index wrap after 2^32 samples does not bring the test
+back.
 
 Budget
 ~~~~~~
@@ -296,12 +320,17 @@ bits of the frame count that every window already has in its FFT tag. The
 reader takes a slip only when its tag equals the low bits of the stream's
 current frame count, and never in the cycle in which a decision for the
 same stream arrives. The scheduler keeps the tag of the frame it tracks,
-set when it applies the found decision, and a "frame done" event with any
-other tag leaves the stream alone. Two bits are plenty. Two found decisions
-of a stream lie at least a plateau, a WAIT_B and a job apart (280 samples,
-about 9,000 cycles), while a window's slip or end follows its launch by at
-most about 3,000 cycles, so a tag cannot come round again while an event of
-the older frame is still on its way.
+set when it applies the found decision. A "frame done" event with any other
+tag is dropped at the stream's next slot, even while it waits for its
+search sample, so the old frame's search sample never ends the new frame.
+An event of the old frame that falls due before the new frame is found
+still ends the old one, as it would without a replacement. Two bits are
+plenty. Two found decisions of a stream lie at least a plateau, a WAIT_B
+and a job apart (280 samples, about 9,000 cycles at 11 Msps). A slip
+follows its window's launch by at most about 3,000 cycles, and a
+"frame done" event waits at most ``SEARCH_GUARD + 64`` = 128 samples for its
+search sample, so a tag cannot come round again while an event of an older
+frame is still pending.
 
 The output buffer keeps SYMBOL records in a 512-beat RAM FIFO and pending
 FRAME headers in one slot per stream. An age matrix orders headers that

@@ -164,7 +164,7 @@ JOB (4)     the decision arrives, not found, a tracked frame is open     TRACK (
 JOB (4)     the decision arrives, not found, no tracked frame is open    SEARCH (false detection)
 TRACK (5)   a gated sample has ``M64 >= THR64``, R64 > 0 and
             ``16 R128 >= R128t``                                         PLATEAU
-TRACK (5)   the last symbol window of the frame has been read            SEARCH
+TRACK (5)   the next sample is the frame's search sample ``s`` (below)   SEARCH
 =========== ============================================================ ===========================
 
 Entering SEARCH copies the stream's CONFIG, THRESHOLD and PLACEMENT
@@ -185,12 +185,56 @@ same carrier passes it unless it is more than 12 dB weaker than the tracked
 frame. Detection in TRACK resumes with the first sample processed after the
 found decision has reached the stream, with no clear and no new gate. Going
 from TRACK to PLATEAU clears nothing and keeps the working set. When a
-plateau start and the last window's end reach the stream with the same
-sample, the stream enters PLATEAU.
+plateau starts on the last sample before the switch to SEARCH (below), the
+stream enters PLATEAU instead.
 
-A tracked frame is *open* from its found decision until its last window
-has been read, the stream is restarted or disabled, or a plateau is too
-long. While it is open, the frame's windows go on being read during a new
+The stream searches again from a fixed sample after its frame. With ``w``
+the start index of the frame's last window (the last symbol window, or the
+section-B window when SYMBOLS is 0, with every slip applied) and ``CP`` the
+frame's prefix, the *search sample* is
+
+.. code-block:: text
+
+   s = w + 320 + CP
+
+which is 64 samples past the start of the window that would follow the last
+one. The burst ends BACKOFF samples after the window does, plus the
+channel's delay spread, and BACKOFF is at most 63, so no sample of the
+burst reaches the cleared sums while the spread stays within the prefix.
+The stream stays in TRACK up to sample ``s - 1`` and enters SEARCH with
+``s`` as its correlator start, so its first compare is at ``s + 255 + CP``.
+For example, a frame at a 1/8 prefix whose last window starts at index
+10,000 has ``s = 10,352``. Samples up to 10,351 are searched in TRACK, and
+the sums in SEARCH start with sample 10,352.
+
+The switch also needs the read of the last window to have ended, and that
+read starts only once the window's last sample is in and the FRAME has
+left. The read ends at most ``64 + CP`` samples before ``s``. When it ends
+after sample ``s - 1`` has been processed, the stream enters SEARCH at once,
+and its correlator start is the first sample it processes after that. It
+then searches from a later sample than ``s``, never an earlier one, and
+keeps searching in TRACK until the switch. This happens in two cases.
+
+* The FRAME leaves after sample ``s - 1``. It leaves ``DECISION_LATENCY``
+  cycles after sample ``e`` arrives, about 687 samples at 11 Msps and 497
+  at 8 Msps. With BACKOFF at 4 that is after ``s`` for frames of at most
+  one symbol, and at 11 Msps also for frames of two symbols at a prefix of
+  1/8 or shorter. The stream then searches from a few samples after its
+  FRAME has left.
+* The read waits behind other windows. Windows are read least slack first,
+  so only older windows go ahead of the last one, and the history holds at
+  most three unread windows of a stream, because their starts are at least
+  ``256 + CP`` apart and lie within its last 1,024 samples. With 32 streams
+  at most 95 windows of 256 cycles go first, 24,320 cycles or 630 samples
+  at 11 Msps. With the read itself the switch comes at most about 640
+  samples after ``w + 255``, which is at most about 570 samples after
+  ``s``. Aligned streams come near this just after their FRAMEs have left
+  and release the windows they held back. A stream that runs alone is late
+  by a few samples at most.
+
+A tracked frame is *open* from its found decision until the stream switches
+at its search sample, the stream is restarted or disabled, or a plateau is
+too long. While it is open, the frame's windows go on being read during a new
 plateau and its job, and a false decision returns the stream to TRACK.
 
 Every found decision replaces the stream's earlier frame, whatever state
@@ -206,20 +250,22 @@ No slip or state change of an earlier frame reaches a later one. A slip
 called by a window of the earlier frame is dropped once the new frame's
 decision has reached the window reader, and is not counted in ``SLIPS``,
 even when it is posted after the new frame's section-B window has started.
-The end of the earlier frame's last window does not close the new frame, so
-it cannot take the stream from TRACK to SEARCH while the new frame is read.
-For example, a frame whose last symbol window was started just before the
-decision of a newer frame still sends that SYMBOL record (it is optional,
-see below), and if the window calls a slip, the new frame's windows stay
-where its decision put them.
+The earlier frame's search sample does not close the new frame, so it
+cannot take the stream from TRACK to SEARCH while the new frame is read,
+even when that sample comes after the new frame was found. For example, a
+frame whose last symbol window was started just before the decision of a
+newer frame still sends that SYMBOL record (it is optional, see below), and
+if the window calls a slip, the new frame's windows stay where its decision
+put them.
 
 The stream does not search from a plateau's first sample to its job's
 decision. A preamble whose section A ends in that time is missed. With a
 full job queue at 11 Msps that can be about 900 samples after a false
-plateau starts. Leaving TRACK at the last window clears the sums, so a
-preamble whose section A ends within 255 + CP samples after that is missed
-as well. Frames that follow each other with no gap (with SYMBOLS matched
-to the frame) can fall into this interval.
+plateau starts. The switch to SEARCH clears the sums, so a preamble that
+starts before the switch and completes section A after it is missed as
+well. A preamble that follows the end of a burst by less than
+``64 + CP - BACKOFF`` samples falls into this interval, which includes
+frames with no gap between them.
 
 The plateau ends only after 16 samples in a row below THR64 (the
 ``PLATEAU_HOLD`` in ``fmg_pkg``). In a faded frame the lag-64 metric rises
@@ -259,10 +305,10 @@ prefix its error variance is about 2.4 times that of the lag-128 estimate,
 at a correlation of about 0.4, which puts the best linear weight near 0.13.
 
 The CFO field is ``round(e * 2^13)`` as a signed 16-bit number. The
-derotator applies ``exp(-j 2 pi e i / 256)`` to sample ``i``, with the
-phase computed from the sample's index, so windows read in any order need
-no running state. A fine-timing job counts its phase from the first sample
-of its span instead, as given under fine timing.
+derotator applies ``exp(-j 2 pi e m / 256)`` to the ``m``-th sample after
+an origin, so windows read in any order need no running state. A frame's
+windows count ``m`` from the first sample of its section-B window, as given
+under windows, and a fine-timing job from the first sample of its span.
 
 Fine timing
 ~~~~~~~~~~~
@@ -421,6 +467,23 @@ of an echo 1 dB stronger gives ``l_pk`` near 0 and ``l_far`` near -200. The
 FRAME reports the input time of ``b0n - 200 - 320``, ``far`` is set, and
 the section-B window still starts at ``b0n - BACKOFF``.
 
+A preamble that arrives right after the global reset can put ``F`` before
+the first sample the stream processed since that reset (sample 0), because
+the far scan reaches up to 224 lags and the early reach 48 lags ahead of the
+near peak, and the reset can also cut off the start of section A. Every
+span position before sample 0 reads as a zero sample. Such an ``F`` has no
+input time, so the frame is flagged with ``lost``:
+
+* with ``far`` set, the frame is placed at ``b0n`` as when ``F`` has left
+  the history, and the fraction is the one around ``l_pk``;
+* when the near placement's ``F`` lies before sample 0, the placement
+  stands and the FRAME carries the input time of sample 0.
+
+For example, when a reset cuts the first 5 samples of section A's prefix
+and the first path is the only one, ``F`` is sample -5, and the FRAME gives
+the time of sample 0 with ``lost`` set. A restart does not do this, because
+the sample index and the history run on across it.
+
 A FRAME is released on the output exactly ``DECISION_LATENCY = 26,400``
 cycles after the arrival cycle of sample ``e``, while ``m_axis_tready`` stays
 high. The constant is derived as follows.
@@ -449,12 +512,22 @@ Windows
 
 After a frame is found the block reads 256-sample windows from its
 1,024-sample history of the stream, derotated with the frame's CFO: first
-the section-B window, then ``SYMBOLS`` symbol windows. The section-B window
-is read as soon as the decision exists. Symbol windows are read only after
-the stream's FRAME record has left, so a stream's FRAME always precedes its
-SYMBOL records. Among the windows that are ready, the one closest to being
-overwritten goes first (slack ``w + 1024 - written`` in samples of its own
-stream, the lower stream on a tie). A window whose first sample has been
+the section-B window, then ``SYMBOLS`` symbol windows. Sample ``i`` of any
+window of the frame is turned by ``-2 pi cfo (i - wB) / 2^21`` radians,
+with ``wB`` the first sample of the section-B window and ``cfo`` the FRAME
+field. We count from ``wB`` because the NCO then multiplies the CFO by a
+count of at most 65,536 samples instead of the 32-bit sample index.
+
+The section-B window is read as soon as the decision exists. A symbol
+window is *ready* once its last sample has arrived and the stream's FRAME
+record has left, so a stream's FRAME always precedes its SYMBOL records.
+The FFT takes one window at a time, for 256 cycles each. Among the windows
+that are ready, the one closest to being overwritten goes first (slack
+``w + 1024 - written`` in samples of its own stream, the lower stream on a
+tie). A window's read starts within 64 cycles after the latest of the
+arrival of its last sample, the FRAME's departure and the read start of the
+stream's previous window plus 256 cycles. It starts later only while the
+FFT reads windows of other streams. A window whose first sample has been
 overwritten is dropped, counted in ``EVICTED``, and the stream goes on with
 its next window.
 
@@ -485,10 +558,13 @@ window and can move a faded carrier by thousands of LSB.
 
 Because ``Y`` and ``H`` carry the same factor, ``Y / H``, ``rel``, ``phi``
 and ``delta`` do not depend on ``g`` while no component saturates, and no
-record field shows it. A model may leave the gain out, but it must keep the
-saturation. It clamps each component of ``r`` to ``-32768 2^-g`` to
-``32767 2^-g`` LSB before derotation, which is exactly ``v 2^-g``, and each
-component of the derotated sample to the same range. The bounds under
+record field shows it. The derotation origin is hidden the same way,
+because it turns ``H`` and every ``Y`` of the frame by one constant phase,
+and only the clamp after the derotation shows it. A model may leave the
+gain out, but it must keep the saturation. It clamps each component of
+``r`` to ``-32768 2^-g`` to ``32767 2^-g`` LSB before derotation, which is
+exactly ``v 2^-g``, and each component of the derotated sample to the same
+range. The bounds under
 accuracy then apply as they are.
 
 FFT
@@ -537,35 +613,75 @@ for zero. Then, with ``Z'p = sp Zp``:
 starts late). The angle of a sum that is exactly zero is taken as zero, so a
 window of zeros gives ``phi = 0`` and ``delta = 0`` and calls no slip. When
 ``delta > 0.5`` the stream's windows that have not been read yet move one
-sample earlier, and when ``delta < -0.5`` one sample later
-(``SLIPS`` counts them). The slip reaches the first window of the stream
-whose read has not started when the slip is posted. With the FFT not
-queueing, that is the symbol after the next one at 11 Msps and the next one
-when the channel estimator finishes before the next window is complete.
-A window read before the stream's previous slip took effect calls no slip,
-whatever its ``delta``, because its offset does not include that slip yet.
-Without this rule the window in between would call the same slip again and
-the stream would move two samples for one. Such a window, and a window
-whose slip would reach no further window of its frame, leave ``SLIPS``
-alone. Each SYMBOL record carries its own ``delta``, so a user can always
-relate the values to the window actually used.
+sample earlier, and when ``delta < -0.5`` one sample later (``SLIPS`` counts
+them). The slip is posted 900 to 1,100 cycles after the
+read of its window started, and it reaches the first window of the stream
+whose read has not started by then. A window read before the stream's
+previous slip took effect calls no slip, whatever its ``delta``, because
+its offset does not include that slip yet. Without this rule a window in
+between would call the same slip again and the stream would move two
+samples for one. Such a window, and a window whose slip would reach no
+further window of its frame, leave ``SLIPS`` alone. Each SYMBOL record
+carries its own ``delta``, so a user can always relate the values to the
+window actually used.
+
+Say the slip reaches the ``L``-th window after the one that called it. A
+window read as it completes has ``L = 1``, because the next window
+completes a symbol later (at least 10,200 cycles, 264 samples at 11 Msps),
+while the slip is posted at most 1,164 cycles after the caller's last
+sample arrives. The exception is the windows that complete before the
+FRAME leaves. They are read back to back when it leaves, so a slip of one
+of them passes the others by and reaches the first window that completes
+after the slip is posted. The FRAME leaves 26,400 cycles after the last
+section-B sample, which with ``BACKOFF = 4`` and a near placement gives
+these cases.
+
+======= ====== ========================== ========================== =======
+Rate    Prefix Read when the FRAME leaves Next window completes      FCH's L
+                                          after it leaves (cycles)
+======= ====== ========================== ========================== =======
+8 Msps  1/4    FCH                        7,388                      1
+8 Msps  1/8    FCH                        3,988                      1
+8 Msps  1/16   FCH                        2,288                      1
+8 Msps  1/32   FCH                        1,438                      1
+11 Msps 1/4    FCH and symbol 1           10,536                     2
+11 Msps 1/8    FCH and symbol 1           6,827                      2
+11 Msps 1/16   FCH and symbol 1           4,973                      2
+11 Msps 1/32   FCH and symbol 1           4,045                      2
+======= ====== ========================== ========================== =======
+
+Every other window has ``L = 1``. At 8 Msps the FCH's slip is posted at
+most 1,164 cycles after the FRAME leaves, and at 11 Msps that of symbol 1
+at most 1,484 cycles after, both before the next window completes. A full
+job queue changes nothing here, because the FRAME leaves a fixed time
+after section B whatever the queue. Each step of BACKOFF above 4 moves the
+windows one sample earlier against the FRAME's departure, and a far
+placement moves them later. Windows of other streams at the FFT delay a
+read, but a window read as it completes keeps ``L = 1`` while its wait
+stays under a symbol less 1,164 cycles (9,036 cycles or 35 windows at
+11 Msps and 1/32). Other streams' windows can also come between two
+windows of a stream that are ready together, for example between the FCH
+and symbol 1 of streams aligned at 11 Msps, and then give the FCH
+``L = 1``. Where the stated times or such waits leave the order open, the
+slip may reach either window (see ambiguous records).
 
 The estimate is right while the window's true offset ``o`` (against the
 section-B window) stays within ``+/-128/176 = +/-0.727`` sample, where the
 +/-88 pair's product turns through +/-pi. Beyond that ``delta`` wraps and
-the stream loses track. Say the slip reaches the ``L``-th window after the
-one that called it. The first window past 0.5 sample calls the slip, and
-the ``L - 1`` windows after it run without the slip, each one drift further
-out. With a drift of ``r`` samples a symbol the largest offset is then
-``0.5 + L |r|``, so tracking is guaranteed, without noise, for
+the stream loses track. The first window past 0.5 sample calls the slip,
+and the ``L - 1`` windows after it run without the slip, each one drift
+further out. With a drift of ``r`` samples a symbol the largest offset is
+then ``0.5 + L |r|``, so tracking is guaranteed, without noise, for
 
 .. code-block:: text
 
    |r| < (128/176 - 1/2) / L = 5 / (22 L)   samples a symbol
 
-With ``L = 1`` that is 0.227 sample a symbol, or 710 ppm at a 1/4 prefix
-and 861 ppm at 1/32. With ``L = 2`` it is 0.114 sample a symbol, or 355 ppm
-and 430 ppm. Noise on the pilots narrows these limits.
+Only the FCH at 11 Msps has ``L = 2``, and its offset is one symbol's
+drift, so it calls a slip only at a drift above 0.5 sample a symbol, which
+is past the limit for ``L = 1`` anyway. Tracking is therefore guaranteed
+below 0.227 sample a symbol at both rates and every prefix, or 710 ppm at
+a 1/4 prefix and 861 ppm at 1/32. Noise on the pilots narrows this limit.
 
 Equalization
 ~~~~~~~~~~~~
@@ -611,7 +727,7 @@ Bits        Field  Meaning
 36:32       metric ``min(31, floor(32 M(d_pk)))``
 31:16       frame  found frames of the stream since the global reset, before this one
 15:12       epoch  the stream's epoch when the job was posted
-11          lost   ``far`` set, but sample ``F`` had left the history, near placement
+11          lost   sample ``F`` is not in the history (it had left, or it precedes sample 0)
 10:0        0
 =========== ====== =============================================================
 
@@ -795,8 +911,8 @@ restart and windows, tokens or records          each is discarded where found (`
 restart and RESTART again in the same round     one restart
 slip and a window being read                    the slip applies to the next window not yet started
 a frame found while another has windows due     the earlier frame's windows not yet started are dropped
-slip or last window of a replaced frame         no effect on the new frame, not counted
-last window read and a plateau start together   PLATEAU
+slip or search sample of a replaced frame       no effect on the new frame, not counted
+switch to SEARCH and a plateau start together   PLATEAU
 table write or BUILD while not IDLE             ``pslverr``, no effect
 BUILD while a build runs                        not IDLE, so ``pslverr``
 two FRAMEs due in one cycle (stalled sink)      earlier release first, then the lower stream
@@ -920,6 +1036,16 @@ tolerance on the window time. Only the window's order, symbol number and
 frame count are then checked. For example, a frame with a pilot at
 reliability field 1 leaves the window time of its first SYMBOL record
 defined, and of every later one ambiguous.
+
+A slip's reach can be open as well. The model takes every read start and
+posting time over its whole stated range, assuming that each FRAME leaves
+on its release cycle, and in a case with several streams it lets every
+read wait a further 256 cycles for each other stream. A window that a slip
+reaches under some of those times and not under others may come with or
+without that slip, one sample apart. Its window time must then be one of
+the two, and its record is compared in full only at the model's own
+window. When the other choice could call a slip of its own, the window
+adds 2 to the count above.
 
 A SYMBOL record of a frame that a later decision replaced is optional when
 the model finds its window not started by that decision (the FRAME has not

@@ -21,7 +21,7 @@ Testbench                  Builds                  Covers
 ``tb_fmg_correlator``      32 streams              running sums and plateau search against ``corr_reference.py``
 ``tb_fmg_cfo``             fixed                   CFO angle against a floating-point estimate, request queue
 ``tb_fmg_nco_lane``        fixed                   derotation against an exact rotation
-``tb_fmg_fine_timing``     32 streams              decisions against ``ft_model.py``, far paths and replicas, lost far starts, stale jobs
+``tb_fmg_fine_timing``     32 streams              decisions against ``ft_model.py``, far paths, starts lost or before sample 0, stale jobs
 ``tb_fmg_ft_decide``       fixed                   fraction, metric level, times and the late flag
 ``tb_fmg_fft``             fixed                   forward and inverse windows against NumPy, gaps between windows, reset at a window
 ``tb_fmg_win_reader``      4 streams               window launch, eviction, window gain, slips and ignored slips, stale windows
@@ -117,6 +117,8 @@ Cover point                   Bound into             Event
 ``sample_flushed``            ``fmg_stream_sched``   a queued sample of a disabled stream is discarded
 ``false_plateau``             ``fmg_stream_sched``   a plateau runs too long and the stream searches again
 ``stale_decision_at_stream``  ``fmg_stream_sched``   a decision of an old epoch reaches the stream
+``search_at_sample``          ``fmg_stream_sched``   a tracking stream switches to SEARCH at its frame's search sample
+``search_late``               ``fmg_stream_sched``   a tracking stream switches to SEARCH after that sample (late read)
 ``found_cp_<prefix>``         ``fmg_fine_timing``    a frame is found with each of the four prefixes
 ``decision_not_found``        ``fmg_fine_timing``    a job ends without a frame
 ``late_decision``             ``fmg_fine_timing``    a decision is released late
@@ -161,28 +163,84 @@ runs                72 passed, 0 failed  all pass
 The coverage runs use the 1- and 8-stream builds, so the 32-stream tests
 (``load32``, ``aligned32``, ``aligned32_far`` and ``random32``) add nothing
 to these figures. That run missed ``stale_both_in_one_cycle`` and
-``stale_slip``. The first is still missed, for this reason:
-
-============================ ===================================================================
-Cover point                  Reason
-============================ ===================================================================
-``stale_both_in_one_cycle``  no test meets a stale job and a stale decision in one cycle
-                             (``restart_all_in_job`` gives seven stale jobs and one stale
-                             decision, and ``restart_pair_in_job`` one of each, never in the
-                             same cycle)
-============================ ===================================================================
+``stale_slip``.
 
 Since that run ``restart_before_slip`` reaches ``stale_slip``. It times
 the restart from the SYMBOL header before the calling window, so the
 restart lands while the estimator works on that window and its slip leaves
 with the old epoch. This was checked in a coverage build of the 1-stream
-testbench running that test alone, and ``make coverage`` has not run again.
-We tried ``stale_both_in_one_cycle`` the same way with ``restart_pair_in_job``
-at delays of 0, 100, 200 and 300 cycles after stream 0 reads JOB. A stale
-job and a stale decision came in every run from 100 cycles on, but never in
-one cycle. A cover property on ``fmg_fine_timing`` alone in SymbiYosys would
-settle whether the two can meet at all.
+testbench running that test alone. The top-level tests never meet a stale
+job and a stale decision in one cycle, because the ports do not show the
+engine's timing closely enough to line the two up (``restart_pair_in_job``
+at delays of 0 to 300 cycles gave both in every run from 100 cycles on,
+never in one cycle). The ``ft_stale`` cover in ``formal/`` shows that the
+engine's control allows it, and the unit test ``ft_stale_both`` reaches it on
+the whole engine by sweeping the second job's arrival over 24 cycles
+(one offset meets). ``make coverage`` has not run again since either test
+was added.
 
 The remaining holes are mostly saturation and clamp arms in the fine-timing
 engine and the NCO coefficient clamp. ``build/cov/report.txt.holes``
 lists every one by file and line.
+
+Gate-level checks
+-----------------
+
+``make gates`` takes a synthesized netlist of one small build through two
+checks. Icarus runs ``syn/fmg_gates_reset_tb.sv`` on the netlist with the
+PDK's own cell models, starting with every flop and RAM word at X, and
+fails when ``m_axis_tvalid``, ``m_axis_tlast``, ``m_axis_tuser``,
+``pready``, ``pslverr`` or ``irq`` is unknown in any cycle from the third
+clock edge in reset to the 400th cycle after its release. Verilator then
+runs one top-level test (``single_smoke`` by default) on the same netlist
+behind ``syn/fmg_ofdmrx_gates.sv``, which gives it the RTL's module name
+and parameters, so the top-level testbench is used unchanged.
+
+Both steps run outside CI. The variables are:
+
+==================== ================ ==================================================
+Variable             Default          Meaning
+==================== ================ ==================================================
+``GATES_STREAMS``    1                ``NUM_STREAMS`` of the netlist
+``GATES_WIDTH``      16               ``SAMPLE_W`` of the netlist
+``GATES_TEST``       ``single_smoke`` top-level test, whose build in ``tests.txt`` must
+                                      match the two above
+``GATES_NETLIST``    our own          a netlist made elsewhere, for example by
+                                      ``make synth``
+``GATES_TIMEOUT``    3600             seconds allowed for each simulation
+==================== ================ ==================================================
+
+The flow does not finish a one-stream synthesis here. Flat, it hands ABC
+about 900,000 gates, which did not finish in 46 minutes, and its
+hierarchical mode crashes in ``opt_clean``. So by default we synthesize
+with ``syn/gates_synth.tcl``, which reads the design the way the flow does
+and maps it to the same ASAP7 Liberty files with the same flop mapping and
+tie cells. It keeps the module hierarchy, so that ABC maps one module at a
+time, runs only the generic steps that mapping needs and leaves the logic
+optimization to a single ABC round. The netlist is not the one the flow
+would make, but it is a netlist of the same RTL on the same cells. On
+``fmg_regs`` at one stream it gives 8,524 cells, where the flow gave 9,057
+on an earlier tree.
+
+For Verilator we do not use the PDK's Verilog cell models.
+``syn/gates_cells.py`` writes a one-line model of every standard cell from
+its Liberty function, and ``syn/gates_cells.tcl`` proves each one
+equivalent in yosys to yosys's own reading of the Liberty file, flops and
+latches included. On the 8-stream output buffer netlist (10,478 cells),
+Verilator took 86 s and 195 MB with these models, 101 s and 249 MB with
+the netlist flattened to plain gates, and 206 s and 318 MB with the PDK's
+models, all with the C++ at ``-O0`` and on a loaded machine. Icarus keeps
+the PDK's models, because their UDPs decide how an X passes through a
+cell.
+
+We have not yet run ``make gates`` to the end on the one-stream build, so
+neither check has a result. With yosys's full generic script the synthesis
+was stopped after 65 minutes, still in its optimization after
+``techmap``, to free memory on a machine shared with the full-design
+synthesis. With the present script it reached ``techmap`` in about 4
+minutes, and both runs were stopped from outside while memory was short,
+the first after 10 minutes (6 GB, in the ``opt_clean`` that follows
+``dfflibmap``) and the second after 15 minutes (5.5 GB). The output buffer figures come
+to about 17 kB of Verilator memory a cell, which is 7 GB for the
+fine-timing engine alone (about 420,000 cells in the flow) and well over
+10 GB for the whole one-stream build.

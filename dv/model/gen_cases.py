@@ -14,7 +14,7 @@ from fmg_model import casefile  # noqa: E402
 from fmg_model.expected import stream_records  # noqa: E402
 from fmg_model.frames import preamble_table, section_b_freq  # noqa: E402
 from fmg_model.params import CLOCK_HZ, MOBILE_DOPPLER_HZ, RATE_7MHZ, RATE_10MHZ, TIME_MASK  # noqa: E402
-from fmg_model.receiver import DECISION_LATENCY, Reference, StreamConfig, StreamModel, table_codes_from  # noqa: E402
+from fmg_model.receiver import DECISION_LATENCY, WINDOW_CYCLES, Reference, StreamConfig, StreamModel, table_codes_from  # noqa: E402
 from fmg_model.stream import StreamSpec, build_stream, ingress_accepts, interleave  # noqa: E402
 
 CP_SEL = {64: 0, 32: 1, 16: 2, 8: 3}
@@ -124,6 +124,30 @@ def small_cases():
             "a preamble that starts on the first sample the stream processes",
             [stream(0, snr_db=30.0, lead=0), stream(1, cp=8, rate=RATE_10MHZ, snr_db=30.0, lead=0)],
             committed=True,
+        ),
+        Case(
+            "first_sample_far",
+            "preambles a few samples after the first sample, behind a first path the far scan finds",
+            [
+                stream(
+                    0,
+                    cp=32,
+                    snr_db=25.0,
+                    lead=4,
+                    static_taps=((0.0, 14.0), (0.0, 1.0)),
+                    config=StreamConfig(xcorr_early=48),
+                ),
+                stream(
+                    1,
+                    cp=8,
+                    rate=RATE_10MHZ,
+                    snr_db=25.0,
+                    lead=6,
+                    static_taps=((0.0, 20.0), (0.0, 1.0)),
+                    config=StreamConfig(xcorr_early=48),
+                ),
+                stream(2, cp=16, rate=RATE_10MHZ, snr_db=25.0, lead=1, config=StreamConfig(xcorr_early=48)),
+            ],
         ),
         Case(
             "levels",
@@ -238,6 +262,20 @@ def matrix_cases():
             "slip11",
             "an 11 Msps stream at 1/8 prefix with a 250 ppm clock error over 30 symbols, inside the drift limit",
             [stream(0, cp=32, rate=RATE_10MHZ, snr_db=30.0, frames=1, sfo_ppm=250.0, config=StreamConfig(symbols=30))],
+        ),
+        Case(
+            "slip_reach",
+            "an 8 Msps stream at 1/32 prefix whose FCH calls a slip while symbol 1 completes inside the slip's posting time",
+            [
+                stream(
+                    0,
+                    cp=8,
+                    snr_db=30.0,
+                    frames=1,
+                    sfo_ppm=1970.0,
+                    config=StreamConfig(symbols=8, backoff=13),
+                )
+            ],
         ),
         Case(
             "level_sweep",
@@ -421,7 +459,17 @@ def generate(case, out_dir):
         kept = beats.index[mask]
         drops[spec.tid] = int(np.sum(beats.tid == spec.tid)) - len(kept)
         times = [data.time_of(index) for index in kept.tolist()]
-        model = StreamModel(data.codes[kept], item.config, reference, spec.rate, case.sample_w, next_cfg=item.next_config)
+        # Each window may also wait for one window of every other stream at the FFT
+        model = StreamModel(
+            data.codes[kept],
+            item.config,
+            reference,
+            spec.rate,
+            case.sample_w,
+            next_cfg=item.next_config,
+            arrival_cycles=beats.cycle[mask],
+            fft_wait=WINDOW_CYCLES * (len(case.streams) - 1),
+        )
         result = model.run()
         results[spec.tid] = result
         records += stream_records(spec.tid, result, times, beats.cycle[mask])
