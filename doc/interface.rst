@@ -610,20 +610,19 @@ for zero. Then, with ``Z'p = sp Zp``:
    delta = angle(sum_{p in 13,38,63,88} Z'p conj(Z'-p)) * 256 / (2 pi 101)
 
 ``delta`` is the window's timing offset in samples (positive when the window
-starts late). The angle of a sum that is exactly zero is taken as zero, so a
-window of zeros gives ``phi = 0`` and ``delta = 0`` and calls no slip. When
-``delta > 0.5`` the stream's windows that have not been read yet move one
-sample earlier, and when ``delta < -0.5`` one sample later (``SLIPS`` counts
-them). The slip is posted 900 to 1,100 cycles after the
-read of its window started, and it reaches the first window of the stream
-whose read has not started by then. A window read before the stream's
-previous slip took effect calls no slip, whatever its ``delta``, because
-its offset does not include that slip yet. Without this rule a window in
-between would call the same slip again and the stream would move two
-samples for one. Such a window, and a window whose slip would reach no
-further window of its frame, leave ``SLIPS`` alone. Each SYMBOL record
-carries its own ``delta``, so a user can always relate the values to the
-window actually used.
+starts late). The angle of a sum that is exactly zero is taken as zero, so
+a window of zeros gives ``phi = 0`` and ``delta = 0`` and calls no slip.
+When ``delta > 0.5`` the stream's windows that have not been read yet move
+one sample earlier, and when ``delta < -0.5`` one sample later (``SLIPS``
+counts them). The slip is posted 900 to 1,100 cycles after the read of its
+window started, and it reaches the first window of the stream whose read
+has not started by then. A window read before the stream's previous slip
+took effect calls no slip, whatever its ``delta``, because its offset does
+not include that slip yet. Without this rule a window in between would call
+the same slip again and the stream would move two samples for one. Such a
+window, and a window whose slip would reach no further window of its frame,
+leave ``SLIPS`` alone. Each SYMBOL record carries its own ``delta``, so a
+user can always relate the values to the window actually used.
 
 Say the slip reaches the ``L``-th window after the one that called it. A
 window read as it completes has ``L = 1``, because the next window
