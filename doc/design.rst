@@ -325,6 +325,25 @@ the next one, the window in between would otherwise call the same slip a
 second time. The reader also counts ``SLIPS``, so that an ignored slip is
 never counted.
 
+A found decision replaces the stream's frame without a new epoch, so the
+epoch alone cannot tell a slip or a "frame done" event of the replaced frame
+from one of the new frame. Both therefore carry a frame tag, the two low
+bits of the frame count that every window already has in its FFT tag. The
+reader takes a slip only when its tag equals the low bits of the stream's
+current frame count, and never in the cycle in which a decision for the
+same stream arrives. The scheduler keeps the tag of the frame it tracks,
+set when it applies the found decision. A "frame done" event with any other
+tag is dropped at the stream's next slot, even while it waits for its
+search sample, so the old frame's search sample never ends the new frame.
+An event of the old frame that falls due before the new frame is found
+still ends the old one, as it would without a replacement. Two bits are
+plenty. Two found decisions of a stream lie at least a plateau, a WAIT_B
+and a job apart (280 samples, about 9,000 cycles at 11 Msps). A slip
+follows its window's launch by at most about 3,000 cycles, and a
+"frame done" event waits at most ``SEARCH_GUARD + 64`` = 128 samples for its
+search sample, so a tag cannot come round again while an event of an older
+frame is still pending.
+
 The output buffer keeps SYMBOL records in a 512-beat RAM FIFO and pending
 FRAME headers in one slot per stream. An age matrix orders headers that
 become due together. A header waits while any earlier record of its own
@@ -343,6 +362,38 @@ read-modify-write uses. And one counter group is 1,024 bits, below the
 4,097 bits at which the RAM wrappers use a macro, so it would be built
 from flops anyway unless groups shared a word, and then events of
 different streams in one cycle would collide again.
+
+Restart spacing
+---------------
+
+An item that is checked against its stream's epoch only when it is taken
+(a queued job, a decision on its way to the stream, a FRAME header waiting
+for its release) must not meet the same 4-bit epoch value again after 16
+restarts. The longest such wait is a FRAME header, at most
+``DECISION_LATENCY`` = 26,400 cycles from its job's posting to its release.
+Window lists, pending FRAME headers in the output buffer and windows in the
+reader's banks are compared with the epoch every cycle or every scan round
+(32 cycles), so they are dropped long before a wrap.
+
+We make the wrap impossible by spacing a stream's epoch steps. A restart,
+a disable or an enable is applied in the stream's slot only when at least
+64 rounds (2,048 cycles) have passed since the stream's previous epoch step.
+Requests written in the meantime are merged into the one held request, and
+a disable followed by an enable within the hold leaves one restart. Fifteen
+steps then take at least 15 x 2,048 = 30,720 cycles, more than the 26,400
+cycles an item can wait, so an item never sees its own epoch value come
+round. Each stream needs a 6-bit round counter, loaded with 63 when its
+epoch steps and counted down in its own slot, 192 flops at 32 streams.
+
+The cost is restart latency. A first restart is still applied within one
+round, but a second one within 2,048 cycles of it waits for the hold to end.
+A disable that is held keeps the stream in its state, while the ingress
+drops its beats at once (counted in ``DISABLED``), so nothing reaches the
+stream in the meantime. The alternative, an epoch wide enough to outlast
+26,400 cycles at one step a round (10 bits), would widen every job, token,
+record and the FRAME header's 4-bit field, which software sees. This rule
+is not yet in the RTL, and the specification still applies every restart
+within one round.
 
 Resets
 ------

@@ -246,12 +246,17 @@ symbols follow. A frame's prefix, BACKOFF, symbol count and CFO are fixed
 by its decision, so a working set copied later does not change its
 windows.
 
-The earlier frame keeps the stream's epoch, which leaves two effects. A
-slip that the earlier frame's last started window posts after the new
-frame's section-B window has started moves the new frame's windows by one
-sample. If the earlier frame's search sample comes after the new frame was
-found, it takes the stream from TRACK to SEARCH while the new frame is read
-(only STATE shows it, and the sums are cleared once).
+No slip or state change of an earlier frame reaches a later one. A slip
+called by a window of the earlier frame is dropped once the new frame's
+decision has reached the window reader, and is not counted in ``SLIPS``,
+even when it is posted after the new frame's section-B window has started.
+The earlier frame's search sample does not close the new frame, so it
+cannot take the stream from TRACK to SEARCH while the new frame is read,
+even when that sample comes after the new frame was found. For example, a
+frame whose last symbol window was started just before the decision of a
+newer frame still sends that SYMBOL record (it is optional, see below), and
+if the window calls a slip, the new frame's windows stay where its decision
+put them.
 
 The stream does not search from a plateau's first sample to its job's
 decision. A preamble whose section A ends in that time is missed. With a
@@ -605,18 +610,19 @@ for zero. Then, with ``Z'p = sp Zp``:
    delta = angle(sum_{p in 13,38,63,88} Z'p conj(Z'-p)) * 256 / (2 pi 101)
 
 ``delta`` is the window's timing offset in samples (positive when the window
-starts late). When ``delta > 0.5`` the stream's windows that have not been
-read yet move one sample earlier, and when ``delta < -0.5`` one sample later
-(``SLIPS`` counts them). The slip is posted 900 to 1,100 cycles after the
-read of its window started, and it reaches the first window of the stream
-whose read has not started by then. A window read before the stream's
-previous slip took effect calls no slip, whatever its ``delta``, because
-its offset does not include that slip yet. Without this rule a window in
-between would call the same slip again and the stream would move two
-samples for one. Such a window, and a window whose slip would reach no
-further window of its frame, leave ``SLIPS`` alone. Each SYMBOL record
-carries its own ``delta``, so a user can always relate the values to the
-window actually used.
+starts late). The angle of a sum that is exactly zero is taken as zero, so
+a window of zeros gives ``phi = 0`` and ``delta = 0`` and calls no slip.
+When ``delta > 0.5`` the stream's windows that have not been read yet move
+one sample earlier, and when ``delta < -0.5`` one sample later (``SLIPS``
+counts them). The slip is posted 900 to 1,100 cycles after the read of its
+window started, and it reaches the first window of the stream whose read
+has not started by then. A window read before the stream's previous slip
+took effect calls no slip, whatever its ``delta``, because its offset does
+not include that slip yet. Without this rule a window in between would call
+the same slip again and the stream would move two samples for one. Such a
+window, and a window whose slip would reach no further window of its frame,
+leave ``SLIPS`` alone. Each SYMBOL record carries its own ``delta``, so a
+user can always relate the values to the window actually used.
 
 Say the slip reaches the ``L``-th window after the one that called it. A
 window read as it completes has ``L = 1``, because the next window
@@ -801,7 +807,7 @@ file, so they never wait for the table RAM. The table is a RAM: a reset
 leaves its contents alone, and it powers up unknown.
 
 IRQ_STATUS bits: 0 overflow, 1 bad TID, 2 dropped record, 3 evicted window,
-4 late decision, 5 false detection, 6 frame found, 7 build done, 8 stale
+4 late decision, 5 false detection, 6 FRAME sent, 7 build done, 8 stale
 item discarded, 9 FRAME stalled by the sink.
 
 Per-stream registers
@@ -838,9 +844,9 @@ c     Name         Counts
 0     ACCEPTED     samples written to the input FIFO
 1     OVERFLOW     samples dropped on a full FIFO
 2     DISABLED     samples dropped because the stream was disabled
-3     FRAMES       frames found
+3     FRAMES       FRAME records sent on the output
 4     FALSE        false detections (plateau too long, metric below THR128)
-5     SYMBOLS      SYMBOL records produced, those later dropped included
+5     SYMBOLS      SYMBOL records sent on the output
 6     DROPPED      SYMBOL records dropped by the output buffer
 7     EVICTED      windows overwritten before they were read
 8     LATE         decisions released late
@@ -849,6 +855,15 @@ c     Name         Counts
 11    SLIPS        symbol slips
 12    FLUSHED      queued samples discarded on disable
 ===== ============ ==========================================================
+
+FRAMES and SYMBOLS count what left the block. A FRAME counts when its
+header beat is accepted by the sink, and a SYMBOL record when its last data
+beat is. A SYMBOL record dropped for a full buffer counts in ``DROPPED``
+only, and a FRAME header or SYMBOL record that a restart discards counts in
+``STALE`` only, so for every stream the records seen on ``m_axis`` since
+the counters were last cleared equal ``FRAMES`` and ``SYMBOLS`` exactly once
+the output is idle. Note that the ``frame`` field of a FRAME header counts
+found frames, so it also steps for a FRAME that a restart discarded.
 
 Restarts, epochs and resets
 ---------------------------
@@ -895,6 +910,7 @@ restart and windows, tokens or records          each is discarded where found (`
 restart and RESTART again in the same round     one restart
 slip and a window being read                    the slip applies to the next window not yet started
 a frame found while another has windows due     the earlier frame's windows not yet started are dropped
+slip or search sample of a replaced frame       no effect on the new frame, not counted
 switch to SEARCH and a plateau start together   PLATEAU
 table write or BUILD while not IDLE             ``pslverr``, no effect
 BUILD while a build runs                        not IDLE, so ``pslverr``

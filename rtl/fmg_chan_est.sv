@@ -94,8 +94,6 @@ module fmg_chan_est
   logic                                 eq_start;
   logic                                 eq_bank_read;
   logic           [ BANK_ADDRESS_W-1:0] eq_bank_address;
-  logic                                 eq_symbol;
-  logic           [       STREAM_W-1:0] eq_symbol_stream;
   logic                                 eq_done;
   logic                                 eq_busy;
   symbol_tag_t                          eq_tag;
@@ -310,13 +308,11 @@ module fmg_chan_est
       .store_eq_data   (store_eq_data),
       .chan_out_valid  (chan_out_valid),
       .chan_out_beat   (chan_out_beat),
-      .eq_symbol       (eq_symbol),
-      .eq_symbol_stream(eq_symbol_stream),
       .eq_done         (eq_done),
       .eq_busy         (eq_busy)
   );
 
-  // Symbol slip, posted with the window's own epoch
+  // Symbol slip, posted with the window's own epoch and frame
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chan_win_slip_valid <= 1'b0;
@@ -327,6 +323,7 @@ module fmg_chan_est
         chan_win_slip <= '{
             stream: pending_q[tracked_q].info.tag.stream,
             epoch: pending_q[tracked_q].info.tag.epoch,
+            frame: pending_q[tracked_q].info.tag.frame_count[FRAME_TAG_W-1:0],
             symbol: pending_q[tracked_q].info.tag.symbol,
             later: pilot_later
         };
@@ -338,7 +335,6 @@ module fmg_chan_est
   always_comb begin
     chan_regs_count = '0;
     chan_regs_count[CNT_STALE] = '{valid: ls_stale, stream: ls_stale_stream};
-    chan_regs_count[CNT_SYMBOLS] = '{valid: eq_symbol, stream: eq_symbol_stream};
   end
 
   assign chan_regs_busy = ls_busy || (pending_valid_q != '0) || pilot_busy || second_busy_q

@@ -59,6 +59,14 @@ package fmg_pkg;
   // Output stream
   localparam int unsigned OUT_DATA_W = 128;
   localparam int unsigned FRAME_COUNT_W = 16;
+
+  // Frame tag on slips and window ends, the low bits of the frame count. Two
+  // found frames of a stream are at least a plateau and a job apart (about
+  // 9,000 cycles), and a window's slip or end leaves within about 3,000
+  // cycles of its launch, so two bits never alias.
+  localparam int unsigned FRAME_TAG_W = 2;
+
+  typedef logic [FRAME_TAG_W-1:0] frame_tag_t;
   localparam int unsigned SYMBOL_INDEX_W = 8;
 
   // Per-stream configuration fields
@@ -243,6 +251,7 @@ package fmg_pkg;
   typedef struct packed {
     logic [STREAM_W-1:0]       stream;
     logic [EPOCH_W-1:0]        epoch;
+    frame_tag_t                frame;
     logic [SYMBOL_INDEX_W-1:0] symbol;
     logic                      later;
   } slip_t;
@@ -363,12 +372,13 @@ package fmg_pkg;
     logic [EPOCH_W-1:0]    epoch;
   } stream_event_t;
 
-  // Last window of a frame read, with the low bits of the sample index from
-  // which the stream searches again
+  // Last window of a frame read, with its frame tag and the low bits of the
+  // sample index from which the stream searches again
   typedef struct packed {
     logic                     valid;
     logic [STREAM_W-1:0]      stream;
     logic [EPOCH_W-1:0]       epoch;
+    frame_tag_t               frame;
     logic [SEARCH_FROM_W-1:0] search_from;
   } window_done_t;
 

@@ -148,10 +148,13 @@ module tb_fmg_stream_sched
     logic               found;
     logic               then_real;
     logic [EPOCH_W-1:0] real_epoch;
+    frame_tag_t         frame;
   } event_plan_t;
 
   event_plan_t          decision_plan       [NUM_SLOTS];
   event_plan_t          done_plan           [NUM_SLOTS];
+  event_plan_t          replaced_done_plan  [NUM_SLOTS];
+  logic          [15:0] frames_found        [NUM_SLOTS];
   longint               enable_changed      [NUM_SLOTS];
   longint               enable_back         [NUM_SLOTS];
 
@@ -174,9 +177,11 @@ module tb_fmg_stream_sched
   logic                 m_restarted         [NUM_SLOTS];
   logic                 m_tracking          [NUM_SLOTS];
   logic          [39:0] m_track_r128        [NUM_SLOTS];
+  frame_tag_t           m_track_frame       [NUM_SLOTS];
   logic                 m_done_pending      [NUM_SLOTS];
   logic          [ 3:0] m_done_epoch        [NUM_SLOTS];
   logic          [15:0] m_done_from         [NUM_SLOTS];
+  frame_tag_t           m_done_frame        [NUM_SLOTS];
 
   longint               cycle;
   longint               release_cycle;
@@ -201,6 +206,7 @@ module tb_fmg_stream_sched
   int unsigned          stat_recovered;
   int unsigned          stat_quiet;
   int unsigned          stat_back_to_track;
+  int unsigned          stat_replaced_done;
   int unsigned          stat_done_exact;
   int unsigned          stat_done_late;
   int unsigned          stat_done_waits;
@@ -236,6 +242,18 @@ module tb_fmg_stream_sched
   // them, so that a frame must be found while another is tracked
   function automatic logic is_burst(int unsigned stream);
     return NUM_STREAMS > 4 && (stream == 4 || stream == 6 || (stream >= 8 && stream % 8 == 0));
+  endfunction
+
+  // Search samples ahead of the stream by up to the largest lead, at its next
+  // sample, just behind it and far behind it
+  function automatic logic [15:0] random_search_from(int unsigned s);
+    int unsigned pick = $urandom_range(0, 6);
+    unique case (pick)
+      0: return 16'(m_index[s] - $urandom_range(0, 80));
+      1: return 16'(m_index[s] - $urandom_range(300, 30000));
+      2: return 16'(m_index[s] + $urandom_range(0, 3));
+      default: return 16'(m_index[s] + $urandom_range(4, 120));
+    endcase
   endfunction
 
   function automatic void fail(string reason);
@@ -513,6 +531,7 @@ module tb_fmg_stream_sched
     if (done_seen) begin
       m_done_pending[s] = 1'b1;
       m_done_epoch[s]   = done.epoch;
+      m_done_frame[s]   = done.frame;
       m_done_from[s]    = done.search_from;
     end
     done_take = 1'b0;
@@ -520,6 +539,11 @@ module tb_fmg_stream_sched
       done_gap = m_done_from[s] - 16'(n) - 16'(kept);
       if (m_done_epoch[s] != m_epoch[s]) begin
         m_done_pending[s] = 1'b0;
+      end else if (m_done_frame[s] != m_track_frame[s]) begin
+        m_done_pending[s] = 1'b0;
+        if (state_before == ST_TRACK) begin
+          stat_replaced_done++;
+        end
       end else if (done_gap == 0 || done_gap > 16'(SEARCH_GUARD + 64)) begin
         m_done_pending[s] = 1'b0;
         done_take = 1'b1;
@@ -598,6 +622,7 @@ module tb_fmg_stream_sched
             m_state[s] = ST_TRACK;
             m_tracking[s] = 1'b1;
             m_track_r128[s] = m_best_r128[s];
+            m_track_frame[s] = decision.frame_count[FRAME_TAG_W-1:0];
             stat_found++;
             if (m_from_track[s]) begin
               stat_replaced++;
@@ -686,15 +711,18 @@ module tb_fmg_stream_sched
       m_predicted_end[s] = 0;
       m_p128_b[s]        = '0;
       m_samples[s].delete();
-      m_from_track[s]   = 1'b0;
-      m_tracking[s]     = 1'b0;
-      m_track_r128[s]   = '0;
-      m_restarted[s]    = 1'b0;
-      m_done_pending[s] = 1'b0;
-      standin_best[s]   = 0;
-      standin_metric[s] = -1;
-      decision_plan[s]  = '{default: '0};
-      done_plan[s]      = '{default: '0};
+      m_from_track[s]       = 1'b0;
+      m_tracking[s]         = 1'b0;
+      m_track_r128[s]       = '0;
+      m_track_frame[s]      = '0;
+      m_restarted[s]        = 1'b0;
+      m_done_pending[s]     = 1'b0;
+      standin_best[s]       = 0;
+      standin_metric[s]     = -1;
+      decision_plan[s]      = '{default: '0};
+      done_plan[s]          = '{default: '0};
+      replaced_done_plan[s] = '{default: '0};
+      frames_found[s]       = '0;
     end
     for (int i = 0; i < RING; i++) begin
       sample_due_valid[i] = 1'b0;
@@ -712,7 +740,6 @@ module tb_fmg_stream_sched
     port_record_t r;
     int unsigned  slot;
     logic         busy;
-    int unsigned  pick;
 
     r = empty_record();
 
@@ -814,10 +841,11 @@ module tb_fmg_stream_sched
       int unsigned s;
       s = (cycle + k) % NUM_STREAMS;
       if (!ft_sched_decision_valid && decision_plan[s].active && decision_plan[s].due <= cycle) begin
-        ft_sched_decision_valid  = 1'b1;
+        ft_sched_decision_valid = 1'b1;
         ft_sched_decision.stream = 5'(s);
-        ft_sched_decision.epoch  = decision_plan[s].epoch;
-        ft_sched_decision.found  = decision_plan[s].found;
+        ft_sched_decision.epoch = decision_plan[s].epoch;
+        ft_sched_decision.found = decision_plan[s].found;
+        ft_sched_decision.frame_count = frames_found[s];
         if (decision_plan[s].then_real) begin
           decision_plan[s].then_real = 1'b0;
           decision_plan[s].epoch     = decision_plan[s].real_epoch;
@@ -825,6 +853,15 @@ module tb_fmg_stream_sched
         end else begin
           decision_plan[s].active = 1'b0;
           if (decision_plan[s].found) begin
+            // The replaced frame's last window can still end, after the new
+            // frame has been taken
+            if (done_plan[s].active && !done_plan[s].then_real) begin
+              replaced_done_plan[s] = done_plan[s];
+              // Drawn from the cycle, so that the other draws stay as they were
+              replaced_done_plan[s].due = cycle + 40 + (cycle * 7 + s * 131) % 3000;
+            end
+            done_plan[s].frame = frames_found[s][FRAME_TAG_W-1:0];
+            frames_found[s]++;
             done_plan[s].active = 1'b1;
             done_plan[s].real_epoch = decision_plan[s].epoch;
             done_plan[s].then_real = $urandom_range(0, 99) < 15;
@@ -839,19 +876,21 @@ module tb_fmg_stream_sched
           end
         end
       end
+      if (!win_sched_done.valid && replaced_done_plan[s].active &&
+          replaced_done_plan[s].due <= cycle) begin
+        win_sched_done.valid = 1'b1;
+        win_sched_done.stream = 5'(s);
+        win_sched_done.epoch = replaced_done_plan[s].epoch;
+        win_sched_done.frame = replaced_done_plan[s].frame;
+        win_sched_done.search_from = random_search_from(s);
+        replaced_done_plan[s].active = 1'b0;
+      end
       if (!win_sched_done.valid && done_plan[s].active && done_plan[s].due <= cycle) begin
         win_sched_done.valid = 1'b1;
         win_sched_done.stream = 5'(s);
         win_sched_done.epoch = done_plan[s].epoch;
-        // Search samples ahead of the stream by up to the largest lead, at its
-        // next sample, just behind it and far behind it
-        pick = $urandom_range(0, 6);
-        case (pick)
-          0: win_sched_done.search_from = 16'(m_index[s] - $urandom_range(0, 80));
-          1: win_sched_done.search_from = 16'(m_index[s] - $urandom_range(300, 30000));
-          2: win_sched_done.search_from = 16'(m_index[s] + $urandom_range(0, 3));
-          default: win_sched_done.search_from = 16'(m_index[s] + $urandom_range(4, 120));
-        endcase
+        win_sched_done.frame = done_plan[s].frame;
+        win_sched_done.search_from = random_search_from(s);
         if (done_plan[s].then_real) begin
           done_plan[s].then_real = 1'b0;
           done_plan[s].epoch     = done_plan[s].real_epoch;
@@ -948,6 +987,7 @@ module tb_fmg_stream_sched
     stat_recovered      = 0;
     stat_quiet          = 0;
     stat_back_to_track  = 0;
+    stat_replaced_done  = 0;
     stat_done_exact     = 0;
     stat_done_late      = 0;
     stat_done_waits     = 0;
@@ -972,9 +1012,11 @@ module tb_fmg_stream_sched
       m_restarted[s] = 1'b0;
       m_tracking[s] = 1'b0;
       m_track_r128[s] = '0;
+      m_track_frame[s] = '0;
       m_done_pending[s] = 1'b0;
       m_done_epoch[s] = '0;
       m_done_from[s] = '0;
+      m_done_frame[s] = '0;
       standin_best[s] = 0;
       standin_metric[s] = -1;
       time_next[s] = 64'hffff_ffff_ffff_f000 + 64'(s) * 64'h100;
@@ -984,6 +1026,8 @@ module tb_fmg_stream_sched
       plateau_length[s] = (s == 3) ? 420 : 30 + $urandom_range(0, 150);
       decision_plan[s] = '{default: '0};
       done_plan[s] = '{default: '0};
+      replaced_done_plan[s] = '{default: '0};
+      frames_found[s] = '0;
       enable_changed[s] = 0;
       enable_back[s] = -1;
       for (int c = 0; c < HIST_COLS; c++) begin
@@ -1034,7 +1078,8 @@ module tb_fmg_stream_sched
     $display(
         "plateaus while tracking %0d (%0d too quiet), frames replaced %0d, after a restart %0d",
         stat_track_plateaus, stat_quiet, stat_replaced, stat_recovered);
-    $display("false decisions back to tracking %0d", stat_back_to_track);
+    $display("false decisions back to tracking %0d, replaced frames ending in TRACK %0d",
+             stat_back_to_track, stat_replaced_done);
     $display("window-done events taken at the search sample %0d, late %0d, slots waited %0d",
              stat_done_exact, stat_done_late, stat_done_waits);
     $display("restarts %0d disables %0d captures %0d prefix changes %0d masked %0d, %0d checks",
@@ -1051,6 +1096,7 @@ module tb_fmg_stream_sched
       check(stat_recovered > 0, "no frame found after a restart inside a frame");
       check(stat_quiet > 0 && stat_back_to_track > 0,
             "no quiet plateau or false decision in a frame");
+      check(stat_replaced_done > 0, "no replaced frame ending while the new one is tracked");
     end
     $display("PASS: %s", test_name);
     exit(0);

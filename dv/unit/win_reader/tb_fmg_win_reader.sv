@@ -207,6 +207,7 @@ module tb_fmg_win_reader;
   window_t build_expected[$];
   int windows_seen = 0;
   int done_seen[STREAMS];
+  int done_frames[STREAMS][$];
   int search_from_expected[STREAMS][$];
 
   // A frame's last window of start w and prefix cp puts the search at
@@ -261,6 +262,7 @@ module tb_fmg_win_reader;
       if (win_regs_count[CNT_SLIPS].valid) count_slips++;
       if (win_sched_done.valid) begin
         done_seen[win_sched_done.stream]++;
+        done_frames[win_sched_done.stream].push_back(int'(win_sched_done.frame));
         check_search_from(int'(win_sched_done.stream), int'(win_sched_done.search_from));
       end
 
@@ -409,11 +411,12 @@ module tb_fmg_win_reader;
     out_win_header_sent = '0;
   endtask
 
-  task automatic send_slip(int s, bit later, int symbol);
+  task automatic send_slip(int s, bit later, int symbol, int frame);
     @(negedge clk);
     chan_win_slip_valid  = 1'b1;
     chan_win_slip.stream = STREAM_W'(s);
     chan_win_slip.epoch  = sched_all_epoch[s];
+    chan_win_slip.frame  = FRAME_TAG_W'(frame);
     chan_win_slip.symbol = SYMBOL_INDEX_W'(symbol);
     chan_win_slip.later  = later;
     @(negedge clk);
@@ -474,12 +477,12 @@ module tb_fmg_win_reader;
     post_decision(0, w0, 3, CP_QUARTER, 1200, 7);
     expected[0].push_back(window(0, w0, w0, WIN_PREAMBLE, 0, 1200, 7));
     while (fed_windows[0] < 1) @(posedge clk);
-    send_slip(0, 1'b1, 0);
+    send_slip(0, 1'b1, 0, 7);
     expected[0].push_back(window(0, w0 + 321, w0, WIN_SYMBOL, 0, 1200, 7));
     send_header(0);
     while (fed_windows[0] < 2) @(posedge clk);
-    send_slip(0, 1'b0, 0);
-    send_slip(0, 1'b0, 0);
+    send_slip(0, 1'b0, 0, 7);
+    send_slip(0, 1'b0, 0, 7);
     expected[0].push_back(window(0, w0 + 640, w0, WIN_SYMBOL, 1, 1200, 7));
     expected[0].push_back(window(0, w0 + 960, w0, WIN_SYMBOL, 2, 1200, 7));
     search_from_expected[0].push_back(search_from_of(w0 + 960, 64));
@@ -557,6 +560,33 @@ module tb_fmg_win_reader;
     end
     while (win_regs_busy) @(posedge clk);
 
+    // A frame replaced while the slip of its last window is on its way. The
+    // slip arrives after the new frame's section-B window and must not move
+    // the new frame's symbol window, nor count.
+    w0 = written[0] - 400;
+    search_from_expected[0].push_back(search_from_of(w0 + 320, 64));
+    post_decision(0, w0, 1, CP_QUARTER, 300, 10);
+    expected[0].push_back(window(0, w0, w0, WIN_PREAMBLE, 0, 300, 10));
+    expected[0].push_back(window(0, w0 + 320, w0, WIN_SYMBOL, 0, 300, 10));
+    send_header(0);
+    wait_written(0, w0 + 320 + 300);
+    while (expected[0].size() != 0) @(posedge clk);
+    w0 = written[0] - 350;
+    search_from_expected[0].push_back(search_from_of(w0 + 320, 64));
+    post_decision(0, w0, 1, CP_QUARTER, -700, 11);
+    expected[0].push_back(window(0, w0, w0, WIN_PREAMBLE, 0, -700, 11));
+    expected[0].push_back(window(0, w0 + 320, w0, WIN_SYMBOL, 0, -700, 11));
+    while (expected[0].size() != 1) @(posedge clk);
+    send_slip(0, 1'b1, 0, 10);
+    send_header(0);
+    while (expected[0].size() != 0) @(posedge clk);
+    while (win_regs_busy) @(posedge clk);
+    repeat (4) @(posedge clk);
+    if (done_frames[0].size() < 2 || done_frames[0][$-1] != 10 % 4 || done_frames[0][$] != 11 % 4)
+    begin
+      fail("window ends of the replaced and the new frame carry wrong frame tags");
+    end
+
     // A window overwritten while its columns are read is dropped
     w2 = written[2] - 1015;
     search_from_expected[2].push_back(search_from_of(w2, 64));
@@ -579,7 +609,7 @@ module tb_fmg_win_reader;
     post_decision(0, w0, 0, CP_EIGHTH, 0, 6);
     while (win_regs_busy) @(posedge clk);
     repeat (4) @(posedge clk);
-    if (count_evicted != 3 || done_seen[0] != 3) begin
+    if (count_evicted != 3 || done_seen[0] != 5) begin
       fail("window overwritten before its launch did not end the frame");
     end
 
@@ -610,7 +640,7 @@ module tb_fmg_win_reader;
     for (int s = 0; s < STREAMS; s++) begin
       if (search_from_expected[s].size() != 0) fail($sformatf("stream %0d window-done missing", s));
     end
-    if (done_seen[0] != 3 || done_seen[1] != 2 || done_seen[2] != 3 || done_seen[3] != 3) begin
+    if (done_seen[0] != 5 || done_seen[1] != 2 || done_seen[2] != 3 || done_seen[3] != 3) begin
       fail($sformatf(
            "done events %0d %0d %0d %0d", done_seen[0], done_seen[1], done_seen[2], done_seen[3]));
     end
