@@ -532,21 +532,13 @@ class StreamModel:
             frame = self.demodulate(decision, frame_count)
             if frame is None:
                 break
-            dropped = None
             if result.frames:
-                dropped = self.cut_short(result.frames[-1], frame, arrival, n0, tracking)
+                self.cut_short(result.frames[-1], frame, arrival, n0, tracking)
             result.frames.append(frame)
             frame_count += 1
 
             # The stream searches on the same sums while it tracks the new frame.
-            # When the replaced frame's last window was started but ends after
-            # this decision, that end sends the stream to search instead.
-            if is_open and dropped == 0:
-                start = resume = max(open_frame.reentry, arrival + 1)
-                open_frame = frame
-                tracking = False
-                self.enter_search()
-                continue
+            # The replaced frame's last window no longer ends anything.
             open_frame = frame
             tracking = True
             resume = arrival + 1
@@ -571,18 +563,15 @@ class StreamModel:
         samples, so both frames are unsettled when a window or the plateau lies
         that close to the edge.
         """
-        dropped = 0
         for symbol in tracked.symbols:
             started = max(symbol.window + FFT_SIZE, tracked.release)
             if abs(started - arrival) < SETTLE_MARGIN:
                 tracked.settled = frame.settled = False
             if started > arrival and not symbol.optional:
                 symbol.optional = True
-                dropped += 1
         frame.tracked_start = tracking
         if tracking and plateau_start - tracked.resume < SETTLE_MARGIN:
             frame.settled = False
-        return dropped
 
     def check_settled(self, result):
         """Mark frames whose detection could depend on where search restarted.
