@@ -391,9 +391,17 @@ A disable that is held keeps the stream in its state, while the ingress
 drops its beats at once (counted in ``DISABLED``), so nothing reaches the
 stream in the meantime. The alternative, an epoch wide enough to outlast
 26,400 cycles at one step a round (10 bits), would widen every job, token,
-record and the FRAME header's 4-bit field, which software sees. This rule
-is not yet in the RTL, and the specification still applies every restart
-within one round.
+record and the FRAME header's 4-bit field, which software sees.
+
+This rule is not in the RTL. Its review found that a held enable after a
+disable would miss a preamble that starts right after it, with no way for
+software to see when a request applies, that only one order of merged
+requests is defined, and that a FRAME header's life under output
+back-pressure must be bounded first. (It also asked whether a round is 32
+cycles in the smaller builds. It is, because every build keeps the 32-slot
+round.) Until those are settled the
+specification asks software to keep the rate of epoch steps below the
+wrap, and the block applies every restart within one round.
 
 Resets
 ------

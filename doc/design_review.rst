@@ -422,3 +422,74 @@ so, and the README lists it among the known issues.
      - high
      - The second coarse pass runs with ``-nofsm`` (``syn/config.mk``).
      - ``make synth SYN_TOP=fmg_cfo``.
+   * - R8-4
+     - The frame that a found decision replaces kept the stream's epoch, so
+       a slip that its last started window posted late moved the new
+       frame's windows by one sample, and that window's end could take the
+       stream from TRACK to SEARCH while the new frame was read.
+     - medium
+     - Slips and window-done events carry the low two bits of the frame
+       count. The window reader drops a slip of another frame and the
+       scheduler ignores a done event of another frame.
+     - Scheduler and window reader unit tests and ``replace_slip``.
+   * - R8-5
+     - A window of zeros called a slip on every symbol, because the angle
+       of a zero pilot sum came out of the CORDIC as a quarter turn where
+       the model takes zero.
+     - medium
+     - An exactly zero sum takes angle 0, and the specification says so.
+     - ``replace_slip``.
+   * - R8-6
+     - The specification did not say whether FRAMES and SYMBOLS count a
+       record that a restart discards, and the testbench accepted either.
+     - low
+     - Both count records as they leave the output buffer, IRQ bit 6 means
+       a FRAME was sent, and the testbench checks both counts exactly.
+     - Every top-level test and the output buffer unit test.
+   * - R8-7
+     - The single-port RAM wrapper kept a hold register behind every bank,
+       which the history and the FFT's reorder banks never use (about 27%
+       of the history's cells).
+     - low
+     - The hold is a parameter, off in those two users. Without it the
+       behavioural model gives X after a cycle with no access, so a user
+       that relies on held data fails in simulation.
+     - ``formal/history`` (fresh read), the front and FFT unit tests, and a
+       random comparison of the wrapper against its earlier version (not
+       kept).
+   * - R8-8
+     - A restart spacing in hardware (``doc/design.rst``) would keep the
+       4-bit epoch from wrapping onto a waiting item. Its review found four
+       faults. A held enable after a disable misses a preamble that starts
+       right after it, and software cannot see when a request applies. The
+       merge of requests is defined only for a disable followed by an
+       enable. And the life of a FRAME header under output back-pressure
+       is not shown to be bounded.
+     - medium
+     - Not built. The specification limits the rate of epoch steps that
+       software may cause, and the known issues list it.
+     - None.
+   * - R8-9
+     - ``fmg_regs`` laid out alone could not repair hold within the flow's
+       stock buffer limit, because its 432 count-bus inputs go straight
+       into flops and the minimum input delay is under the clock delay.
+     - low
+     - ``PNR_BUFFER_PERCENT`` raises the repair limit for such a layout.
+       In the full design those inputs come from flops.
+     - ``make pnr PNR_TOP=fmg_regs`` at 1 stream.
+   * - R8-10
+     - m40 (an OR of two pilot tracker busy terms turned into an AND)
+       survived its test. Both terms are covered by other terms in every
+       reachable state, so no test can kill it.
+     - low
+     - Marked equivalent.
+     - ``formal/pilot_busy`` (unbounded proof and covers of each term
+       alone).
+   * - R8-11
+     - The model searched again 16 samples after a frame's last window and
+       had no rule for a frame start before sample 0, where the
+       specification now gives the search sample and the ``lost`` rule.
+     - medium
+     - The model follows both, and the expected FRAME records carry
+       ``lost``, which the scoreboard checks.
+     - ``level_rise``, ``first_sample_far`` and the model's unit tests.

@@ -887,6 +887,13 @@ preamble is found and its frame replaces the false one. The blind interval
 from a plateau to its decision still applies. Disabling steps
 the epoch, enters IDLE and drops the stream's input.
 
+Software must not step one stream's epoch (by restarts, disables and
+enables together) more than 15 times within any 26,400 cycles
+(``DECISION_LATENCY``). A FRAME header can wait that long for its release
+and is compared with the epoch only when it is taken, so a 16th step would
+bring its old epoch value round and the header would pass as current. The
+block does not check this rate.
+
 The global reset (``rst_n``) clears all control state: every register to
 its reset value, every stream to IDLE with epoch 0 and sample index 0,
 every counter to zero, every queue and the output to empty. RAM contents

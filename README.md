@@ -65,10 +65,10 @@ make lint elab test coverage formal mutants
 | `make coverage` | line, branch and cover-point coverage over the unit and top-level tests |
 | `make formal` | SymbiYosys proofs of ordering, ownership and accounting at small sizes |
 | `make mutants` | the mutant table in `dv/mutants/table.rst`, deliberate one-line test bugs applied to copies |
-| `make synth` | ORFS synthesis of the full design on ASAP7 and a slow-corner timing report (not in CI) |
+| `make synth` | ORFS synthesis, hierarchical, of the full design or of one unit (`SYN_TOP=fmg_cfo`), setup timed at the slow corner and hold at the fast one, with a table by unit (not in CI) |
 | `make pnr` | ORFS layout of one unit at reduced size from the same config and SDC, then `make pnr-check` (not in CI) |
 | `make pnr-check` | reads a layout run's own reports and fails on a missing report, an unrouted net, a router DRC violation or negative setup or hold slack |
-| `make gates` | the one-stream netlist from X through reset in Icarus, then one top-level test in Verilator (not in CI) |
+| `make gates` | a one-stream netlist (`syn/gates_synth.tcl`) from X through reset in Icarus, then one top-level test in Verilator on cell models made from the Liberty files (not in CI) |
 | `make gates-macros` | the RTL with the ASAP7 macro models through the gate-level test's case (not in CI) |
 | `dv/tb/targets.sh` | the long target runs, parts in parallel (not in CI) |
 
@@ -98,13 +98,56 @@ mutant and CI figures come from `.ci/run` on the final tree.
 | Line and branch coverage | 90% each | 98.8% lines (644 of 652), 98.8% branches (1,239 of 1,254), 52 of 53 cover points, over the 1- and 8-stream builds | `make coverage` |
 | Formal proofs | pass | 13 of 13 proofs and their four concurrent-SVA simulations (bounds in `formal/README.rst`) | `make formal` |
 | Mutants | all killed, at most two waived | 37 killed and 2 waived with their reasons, of 39 (deliberate test bugs on copies, `dv/mutants/table.rst`) | `make mutants` |
-| Clock at the ASAP7 slow corner, after synthesis | 425 MHz (2,353 ps), no negative slack | the full design was not synthesized again. The fine-timing engine alone, on the tree with registered metric read addresses and before the far-path scan, has a worst setup slack of -317.5 ps on 16 endpoints (was -433.8 ps) and a worst hold slack of +67.2 ps, with 420,333 cells and 77,222 um2 | the flow's `synth` step with `DESIGN_NAME=fmg_fine_timing` from `syn/config.mk`, timed by `syn/synth_timing.tcl` |
+| Clock at the ASAP7 slow corner, after synthesis | 425 MHz (2,353 ps), no negative slack | missed or unmeasured (known issues). Eight units synthesized alone meet it with +814.8 ps or more (Synthesis by unit). The fine-timing engine's best figure is a worst setup slack of -317.5 ps on 16 endpoints, on an older tree before the far-path scan. The full design, the engine, the correlator, the history and the channel estimator did not finish synthesis here | `make synth SYN_TOP=<unit>`; the engine's figure from the flow's `synth` step with `DESIGN_NAME=fmg_fine_timing`, timed by `syn/synth_timing.tcl` |
 | Layout, `fmg_ingress` at 32 streams | every net routed, no DRC, no negative slack | 2,065 cells, routed with 0 DRC violations, worst setup slack +1,313 ps, worst hold slack +0.8 ps (worst over the slow and fast corners) | `make pnr PNR_TOP=fmg_ingress PNR_PARAMS="NUM_STREAMS 32" PNR_VARIANT=pnr_ingress_s32` |
-| Layouts of small units | every net routed, no DRC, no negative slack | `fmg_ref_ram` 103 cells, setup +1,488 ps, hold +35.2 ps. One FFT SDF stage (DELAY 128) 748 cells, +1,252 / +17.0 ps. `fmg_ft_queue` 98 cells, +1,497 / +7.6 ps. `fmg_fft_reorder` 749 cells, +1,259 / +20.8 ps. `fmg_out_buf` at 8 streams 10,478 cells (15,201 placed, 12 macros, 153 minutes of flow), +392.1 / +2.0 ps. All routed with 0 DRC on commit 19ca627. The slack is the worst over the slow and fast corners | `make pnr PNR_TOP=fmg_ref_ram PNR_PARAMS="" PNR_VARIANT=pnr_ref_ram CORE_UTILIZATION=20`, and likewise `PNR_TOP=fmg_fft_sdf_stage PNR_PARAMS="DELAY 128 IN_W 19 MINUS_J 0"`, `PNR_TOP=fmg_ft_queue`, `PNR_TOP=fmg_fft_reorder` and `PNR_TOP=fmg_out_buf PNR_PARAMS="NUM_STREAMS 8"` |
+| Layouts of small units | every net routed, no DRC, no negative slack | `fmg_ref_ram` 103 cells, setup +1,488 ps, hold +35.2 ps. One FFT SDF stage (DELAY 128) 748 cells, +1,252 / +17.0 ps. `fmg_ft_queue` 98 cells, +1,497 / +7.6 ps. `fmg_fft_reorder` 749 cells, +1,259 / +20.8 ps. `fmg_out_buf` at 8 streams 10,478 cells (15,201 placed, 12 macros, 153 minutes of flow), +392.1 / +2.0 ps. All routed with 0 DRC on commit 19ca627. `fmg_cfo` 21,942 cells (26,821 placed, 10 macros, 4,270 um2, 43.9% utilization, 133 minutes of flow), +1,169.1 / +34.2 ps, on commit bdab017. The slack is the worst over the slow and fast corners | `make pnr PNR_TOP=fmg_ref_ram PNR_PARAMS="" PNR_VARIANT=pnr_ref_ram CORE_UTILIZATION=20`, and likewise `PNR_TOP=fmg_fft_sdf_stage PNR_PARAMS="DELAY 128 IN_W 19 MINUS_J 0"`, `PNR_TOP=fmg_ft_queue`, `PNR_TOP=fmg_fft_reorder` `PNR_TOP=fmg_out_buf PNR_PARAMS="NUM_STREAMS 8"` and `PNR_TOP=fmg_cfo PNR_PARAMS="" PNR_VARIANT=pnr_cfo` |
 | RTL with the ASAP7 macro models | passes | `single_smoke` (1 stream) and `aligned32` (32 streams) pass | `make gates-macros`, `make gates-macros GATES_STREAMS=32 GATES_TEST=aligned32` |
 | Simulation speed | | 10,000 to 19,000 cycles/s a run with five runs side by side on a loaded 8-core machine | `make -C dv/tb test` (`build/tb/results.txt`) |
 | Target run time | | `target_sui3` and `target_mobile`, 40 parts (8,000 frames) each, side by side with 4 jobs each, in about 100 minutes, and `target_nodrop` 10 parts in 13 minutes with 3 jobs, on the shared 8-core machine | `dv/tb/targets.sh` |
 | CI time | half an hour | 21 minutes on this 8-core machine with a synthesis and a layout running beside it | `.ci/run` |
+
+### Synthesis by unit
+
+Each unit synthesized alone with the flow's hierarchical mode at its default
+parameters (32 streams, 16 bits), setup timed at the slow corner and hold at
+the fast one with ideal clocks, on this tree's RTL before the frame tag and
+the history's read-hold change (`make synth SYN_TOP=<unit>`).
+
+| Unit | Cells | Flops | RAM macros | Worst setup slack (ps) | Worst hold slack (ps) |
+|---|---|---|---|---|---|
+| `fmg_ingress` | 2,043 | 356 | 2 | +1,343.8 | -2.0 |
+| `fmg_ref_ram` | 102 | 1 | 2 | +1,602.8 | +67.6 |
+| `fmg_regs` | 123,491 | 16,546 | 2 | +928.8 | +38.0 |
+| `fmg_stream_sched` | 36,787 | 8,256 | 12 | +1,127.5 | +16.3 |
+| `fmg_cfo` | 22,236 | 2,547 | 10 | +1,332.5 | +48.7 |
+| `fmg_fft` | 53,386 | 7,903 | 5 | +971.1 | +5.2 |
+| `fmg_win_reader` | 64,991 | 6,533 | 10 | +814.8 | +30.8 |
+| `fmg_out_buf` | 35,091 | 6,435 | 12 | +924.0 | +35.7 |
+| `fmg_fine_timing` | not finished | | | -317.5 on an older tree (flat) | +67.2 on that tree |
+| `fmg_correlator`, `fmg_history`, `fmg_chan_est`, full design | not run to the end | | | | |
+
+The ingress hold figure is one path from a flop straight into its FIFO
+macro's write data (48 ps clock-to-output against the macro's 50 ps hold).
+Its layout repairs it (+0.8 ps). The register file's counters are 105,017
+of its cells.
+
+### Area examined
+
+A generic yosys count (default build, macros as black boxes, `synth -flatten
+-noabc`) of the five largest units, and what came of it:
+
+| Unit | Cells | Flops | Examined | Result |
+|---|---|---|---|---|
+| `fmg_history` | 68,105 to 49,649 | 17,307 to 8,083 | the RAM wrapper's read hold | removed in its eight banks, which take every read in the next cycle (also in the FFT's reorder banks) |
+| `fmg_fine_timing` | 421,194 | 30,465 | NCO sine tables, far window (304 x 34 bits), 232-lag accumulators | the NCO lanes read each 8-kbit table half once (about 40% less table logic) and the far accumulators are 24 bits. The far window and accumulators are read in parallel every cycle, so they stay in flops |
+| `fmg_chan_est` | 141,736 | 12,565 | per-stream and queue arrays | none. Each array is under the 4,096 bits at which a macro pays |
+| `fmg_regs` | 120,851 | 16,546 | per-stream registers, counters | none. The per-stream registers drive every stream's configuration in parallel, and the counters stay in flops (`doc/design.rst`, "Register file") |
+| `fmg_correlator` | 76,102 | 6,637 | RAM use, arrays | none found worth changing |
+
+`fmg_out_buf`'s pending FRAME headers (4,928 bits) stay in flops because
+every slot compares its release cycle and epoch each cycle. Synthesis now
+runs with `SYNTH_MEMORY_MAX_BITS` at 8,192, the size of a sine table half.
+Widths were not audited against the specification's bounds in full.
 
 ## Known issues
 
@@ -127,38 +170,46 @@ test: the failing tests stay in the suite.
   reads it, and the FRAME then carries `far` and `lost` at the near peak.
   At 11 Msps, a 1/4 prefix and a first path 220 samples ahead this happens
   from the 10th of 32 aligned jobs, and at 8 Msps with a path 160 ahead from
-  the 25th. A time-only ring of the evicted entries would remove it.
+  the 25th. A time-only ring of the evicted entries would remove it. With
+  `far` set, software cannot tell this case from a far start before the
+  stream's first sample, which also sets `lost`.
 - History retention keeps 16 samples of margin for the 32nd aligned job at
   the 300-cycle job budget (about 27 at the measured 286 cycles), at S = 32,
   E = 48, a 1/4 prefix and 11 Msps.
-- The fine-timing engine missed 425 MHz after synthesis by 317.5 ps on 16
-  endpoints (engine alone, second attempt, on an older tree). For the third
-  attempt the metric's address flops carry a keep attribute, so that the
-  two copies' equal low bits cannot be merged into one flop, but the
-  engine has not been synthesized again: the flow's hierarchical mode
-  crashes (signal 11 in `opt_clean`), and flat runs of the full design and
-  of the engine did not finish within an hour on the loaded machine. A
-  reduced netlist of the metric and its buffers alone keeps all 32 address
-  flops and meets timing at the macro pins (+1,591.7 ps), where each
-  address bit drives 16 macro pins from one gate with a slew of about
-  1.1 ns before buffering. The full design has not been synthesized since
-  the plateau hold and the CFO queue were added.
-- The fine-timing snapshot keeps the history column's stale time, arrival
-  and sample bits for span positions before a stream's first sample since
-  reset (the samples themselves read as zero). A frame whose start lies
-  before that sample would report a wrong time. The history read check
-  leaves those positions out.
+- The clock target is missed or unmeasured, after three attempts on the
+  fine-timing engine. Its best figure is a worst setup slack of -317.5 ps
+  on 16 endpoints (engine alone, flat synthesis, on an older tree before
+  the far-path scan). Since then the metric's address flops carry a keep
+  attribute, which a reduced netlist of the metric and its buffers showed
+  to meet timing at the macro pins (+1,591.7 ps), but the engine has not
+  finished synthesis again. Hierarchical synthesis now runs past the
+  former crash, and eight units meet 425 MHz at synthesis (results table).
+  The fine-timing engine, correlator, history, channel estimator and the
+  full design did not finish synthesis on the shared machine: the engine
+  alone was still before ABC after 80 minutes, and a flat run of the full
+  design was still in its generic optimization after 70 minutes when
+  memory ran out.
 - A stream does not search from a plateau's first sample to its decision
-  (about 900 samples at 11 Msps with a full job queue), and it is blind for
-  255 + CP samples after a tracked frame's last window. A preamble whose
-  section A ends in either interval is missed, which includes frames with
-  no gap between them. While a frame is tracked, a preamble more than 12 dB
-  weaker than it is not detected.
-- A frame replaced by a newer one keeps the stream's epoch, so a slip that
-  its last started window posts late can move the new frame's windows by
-  one sample, and that window's end can set STATE to SEARCH while the new
-  frame is read. The 4-bit epoch can also wrap back to a live item's value
-  after 16 restarts while the item waits.
+  (about 900 samples at 11 Msps with a full job queue). After a tracked
+  frame it searches again from the search sample `w + 320 + CP`, so a
+  preamble that starts less than `64 + CP - BACKOFF` samples after a burst
+  ends is missed, frames with no gap between them included. Under aligned
+  32-stream load the switch to SEARCH can come up to about 570 samples
+  after that sample (worked out in the specification, not measured). An
+  echo beyond the prefix can still leave burst samples in the sums after
+  it. While a frame is tracked, a preamble more than 12 dB weaker than it
+  is not detected.
+- The 4-bit epoch can come back to a waiting item's value after 16 epoch
+  steps of one stream within 26,400 cycles (`DECISION_LATENCY`), and that
+  item would then be taken as current. The specification forbids that
+  rate of restarts, disables and enables, but the block does not enforce
+  it. A restart spacing in hardware is designed (`doc/design.rst`,
+  "Restart spacing") and its review (R8-8) found four faults to settle
+  first, so it is not built.
+- The frame tag on slips and window ends is 2 bits. It relies on two found
+  frames of a stream lying at least about 9,000 cycles apart and on a
+  window's slip or end arriving within about 3,000 cycles of its launch.
+  These are estimates, not checked by an assertion.
 - Residual CFO misses 2% in single frames, after two attempts. Through the
   design at the stated length the worst frame is 3.04% (SUI-3) and 3.05%
   (mobile), with an RMS of 0.429% and 0.508% and a 99.9th percentile of
@@ -172,77 +223,65 @@ test: the failing tests stay in the suite.
   1.98% with no noise. Only an estimate of section A against section B on
   the known table gains (about 2.0% and 2.3% worst at ideal timing), and it
   would be a new datapath.
-- The stated-length target runs ran on commit 19ca627. The changes since
-  then leave FRAME records as they were (the NCO table halves were proved
-  equivalent and the far accumulators only lost an unused bit) and change
-  SYMBOL records only through the equalizer's symmetric saturation. Of
-  their 80 parts, 40 failed on SYMBOL records: 52 window-time differences
-  after ambiguous slip decisions (now marked ambiguous by the model, and
-  the parts rerun pass), one record with a pilot clamped at -8 (a design
-  fault, fixed, and that part now passes), and phase and edge-carrier
-  differences that follow from the CFO and `frac` bounds (below). The
-  whole runs have not been repeated on the final tree.
+- The stated-length target runs ran on commit 19ca627 and have not been
+  repeated on the final tree. Changes since then that can move their
+  records: the search sample after a tracked frame (detection after a
+  frame), the section-B phase origin of the model (SYMBOL phase and
+  clipped carriers), the stated slip reach, the zero pilot angle (a window
+  of zeros no longer slips), the frame tag, the counters of records that
+  leave, the snapshot's zeros before a stream's first sample and the
+  equalizer's symmetric saturation. Of the runs' 80 parts, 40 failed on
+  SYMBOL records: 52 window-time differences after ambiguous slip
+  decisions (now marked ambiguous by the model), one record with a pilot
+  clamped at -8 (a design fault, fixed), and phase and edge-carrier
+  differences that follow from the CFO and `frac` bounds.
 - About 7% of SUI-3 10 dB SYMBOL records are marked ambiguous by the model
   (a faded pilot, a sign decision within 2^-4 of its axis, a pair angle
   next to its wrap, or a phase carried from an ambiguous record) and are
   checked for window and order only, and windows after an ambiguous slip
-  decision for order only.
-- The cover point `stale_both_in_one_cycle` is not hit: `restart_all_in_job`
-  and `restart_pair_in_job` give stale jobs and stale decisions, but never
-  in the same cycle, and the ports do not show the engine's timing needed
-  to line them up. A proof on the engine alone would settle whether it can
-  happen (`dv/coverage/known_shortfalls.txt`).
-- `slip11` (250 ppm at 11 Msps, exact windows) fails: the design applies
-  a slip to the window right after the one that called it, and the model
-  to the window after next. The specification disagrees with itself here.
-  Its rule (a slip reaches the first window whose read has not started
-  when it is posted) gives the next window when windows are read as they
-  complete, because a SYMBOL header leaves about 1,000 cycles after its
-  window's last sample and the next window completes about 11,000 cycles
-  later, but its next sentence says the window after next at 11 Msps. The
-  rule needs the read-start and posting times stated so that the model can
-  follow windows read back to back after a FRAME leaves. Pilot drift is
-  tracked only below `5 / (22 L)` sample a symbol, with `L` the slip lag,
-  and noise narrows it.
-- A frame whose level rises after its first peak saturates the gained
-  window samples from a rise of about 10 to 18 dB. The specification
-  states that clamp, the derotator's and the equalizer quotient's, and the
-  model applies them. `level_rise` (symbols 12 and 20 dB above their
-  preamble) fails for two reasons found by probes. The block counts the
-  window derotation phase from the section-B window's start where the
-  specification counts it from the sample index, which is invisible until
-  samples clip, and then clips other components than the model. And the
-  model re-enters search 16 samples after the last window where the block
-  does so about 2 after, so the last loud samples of a burst stay in the
-  cleared sums and, with no power floor in SEARCH, the block reports a
-  false FRAME and a few garbage SYMBOL records about 300 samples after the
-  burst. With both changed in a copy of the model the case passes within
-  its bounds (20 LSB RMS, 97 peak).
-- The specification does not say whether SYMBOLS and FRAMES count a record
-  or a FRAME header that a restart discards, and the testbench accepts
-  either.
+  decision for order only. A window that a slip may or may not reach is
+  checked against either of the model's two times. The model takes a
+  FRAME's departure as its release cycle, so with a stalled sink, a late
+  decision or a backlog of aligned FRAMEs a slip from a window read back
+  to back can reach another window than the model's. Only the one-sample
+  window tolerance covers this outside the exact-window tests.
+- Pilot drift is tracked, without noise, below 0.227 sample a symbol (710
+  ppm at a 1/4 prefix, 861 ppm at 1/32). Noise narrows it.
+- The FFT's output value is undefined while `out_valid` is low, because the
+  reorder banks no longer hold their read data. Its consumers qualify it
+  with `out_valid`, which only the FFT unit test and the top-level tests
+  cover. The unit and top-level tests use the behavioural RAM models, and
+  the macro path of `fmg_ram_sp` without the hold was compared with the
+  behavioural model by a random testbench that is not kept.
+- A preamble whose first path starts a few samples after a stream's first
+  sample can be placed before sample 0 by the near rule
+  (`first_sample_far` stream 1 frame 0: `F` at -50 against a first path
+  at sample 6). The FRAME then reports the time of sample 0 with `lost`,
+  as the specification states, and block and model agree.
+- Mutant m06 (a term of the pilot tracker's `busy`) is waived without a
+  proof. m40 in the same expression is proved equivalent
+  (`formal/pilot_busy`), and that harness could settle m06 too.
 - `make pnr` has laid out `fmg_ingress` (32 streams), `fmg_out_buf` (8
-  streams), `fmg_ref_ram`, one FFT SDF stage, `fmg_fft_reorder` and
-  `fmg_ft_queue`. `fmg_cfo` (21,942 cells) reached global routing but did
-  not finish in the time available on the shared machine, with hold slack
-  near +0.1 ps after clock-tree synthesis on a path from an input port
-  into a RAM macro. `fmg_correlator` is 83,983 cells even at 1 stream and
-  `fmg_history` at 8 streams 109,933, and the channel estimator and the
-  fine-timing engine are further past what the flow routes here, so they
-  would need to be laid out by smaller sub-units.
-- `random32` stream 15 run alone in the 1-stream build reports one false
-  detection (FALSE 1) where the model has none. It has not been traced.
-- `make gates` has not completed. The one-stream synthesis now keeps its
-  module hierarchy for ABC but has not been run, and a Verilator build of a
-  gate netlist took 36 s for 9,854 cells and did not finish in 16 minutes
-  for 100,000, so the top-level test of the one-stream netlist (600,000 to
-  900,000 cells) is estimated to be beyond this machine. Icarus ran 400
-  cycles of a 100,000-cell netlist in 7.5 minutes. The RTL built with the
-  ASAP7 macro models passes `single_smoke` and `aligned32`
-  (`make gates-macros`).
-- The output buffer keeps its pending FRAME headers (4,928 bits) in flops
-  outside the RAM wrappers. Each NCO lane reads the two 8-kbit halves of
-  its sine table, and synthesis still runs with `SYNTH_MEMORY_MAX_BITS`
-  raised to 16,384. The single-port RAM wrapper keeps a hold register and
-  mux behind every macro, about 27% of the history's cells, which the
-  history never uses.
+  streams), `fmg_cfo`, `fmg_ref_ram`, one FFT SDF stage, `fmg_fft_reorder`
+  and `fmg_ft_queue`. `fmg_regs` at 1 stream (9,057 cells, with `CORE_UTILIZATION=20` for its 3,588 pins and `PNR_BUFFER_PERCENT=60` for the hold repair of its count-bus inputs) passed clock-tree synthesis at +0.3 ps hold and global routing at +1,054.6 ps setup, and was still in detailed routing (27 violations left at 90% of its iteration) when this tree was made, so it is not signed off. Too big whole at any parameter:
+  `fmg_correlator` (83,983 cells at 1 stream), `fmg_history` (109,933 at
+  8 streams before its read hold went), `fmg_chan_est` and
+  `fmg_fine_timing`. Not reached in time: `fmg_stream_sched` (23,030 cells
+  at 1 stream), `fmg_win_reader`, `fmg_equalizer` and the large units'
+  sub-units (`fmg_nco_lane` 18,550 cells, `fmg_chan_inverse` 21,964 at 1
+  stream, `fmg_cordic` 13,982, `fmg_correlator_norm` 10,077,
+  `fmg_ft_decide` 9,118). A 22,000-cell unit took 133 minutes of flow
+  here.
+- The gate-level checks have not run on a netlist of the block. The flow
+  does not finish a one-stream synthesis here, so `make gates` synthesizes
+  with `syn/gates_synth.tcl` (hierarchy kept, one ABC mapping round). Its
+  one-stream netlist took 26 minutes and has 2,393,692 cells
+  (327,035 um2), and Icarus's compiler passed 20 GB on it and was stopped,
+  so neither the reset check nor the top-level test fits this 23 GB
+  machine. The reset check from X passes on two unit netlists that
+  between them drive all six control outputs (`fmg_out_buf` at 8 streams
+  from the flow and `fmg_regs` at 1 stream from `gates_synth.tcl`, 413
+  cycles, none unknown), by a testbench that is not kept. Verilator needed
+  about 17 kB a cell on the 10,478-cell netlist. The 192 cell models that
+  `syn/gates_cells.py` writes from the Liberty functions are proved
+  against yosys's reading of the Liberty files.
