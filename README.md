@@ -6,6 +6,11 @@ samples, finds each stream's frame start exactly to the input sample,
 estimates the carrier offset and delivers equalized subcarriers with
 per-subcarrier reliability. It runs on one 425 MHz clock and targets ASAP7.
 
+This is release 1.0 (tag `1.0`). It has every feature of the specification,
+and its figures are in the results table below. The known issues list the
+targets it misses with their best figures, the checks that could not run on
+a machine of this size, and the limits a user must know.
+
 ```
  AXI4-Stream in --> ingress --> slot scheduler --+--> dual-lag correlator --> CFO estimate
  (TID, time)        FIFOs       context store     |          |                  |
@@ -90,21 +95,22 @@ mutant and CI figures come from `.ci/run` on the final tree.
 | RMS start error against the model, SUI-3, 10 dB | within 1 sample, 2,000 frames on each of 4 streams | design 2.044 and model 2.044 samples over the 7,980 of 8,000 frames both found, the same on every frame. One frame with `far` set on a sidelobe lies 169 samples early, and without it the RMS is 0.774 | `dv/tb/targets.sh target_sui3 0 39 4` on commit 19ca627 |
 | Starts inside the ISI-free window, SUI-3, 10 dB | at least 99% | 99.77%, design and model alike, same run | `dv/tb/targets.sh target_sui3 0 39 4` |
 | The same, mobile SUI-3 at 277.8 Hz, 10 dB | | design and model alike: 7,974 of 8,000 frames found, RMS start error 2.287 samples (one frame with a false `far` 192 samples early, 0.778 without it), 99.69% ISI-free | `dv/tb/targets.sh target_mobile 0 39 4` on commit 19ca627 |
+| The same on the final tree, parts 0 to 3 of each (800 frames) | | all 8 parts pass, design and model alike on every frame. SUI-3: 799 found, RMS start error 0.691 samples, 99.87% ISI-free, residual CFO RMS 0.442% and worst 1.780%. Mobile: 798 found, RMS 6.853 (the frame with a false `far` 192 samples early is in these parts), 99.50% ISI-free, CFO RMS 0.519% and worst 2.239% | `dv/tb/targets.sh target_sui3 0 3 4`, `dv/tb/targets.sh target_mobile 0 3 4` |
 | Decision latency under 32-stream load | one constant, no variation | every FRAME of the no-drop run (6,400) and of `aligned32`, `load32` and `aligned32_far` at exactly 26,400 cycles | `dv/tb/targets.sh target_nodrop 0 9 3`, `make -C dv/tb test TESTS="aligned32 load32 aligned32_far"` |
 | Residual CFO, 10 dB | at most 2% of the spacing | SUI-3: RMS 0.429%, 99.9th percentile 2.11%, worst 3.04% over 7,980 frames. Mobile SUI-3: RMS 0.508%, 99.9th percentile 2.24%, worst 3.05% over 7,974 frames. Design and model alike. Missed per frame (known issues) | the two runs above |
 | Equalized-carrier error by level, SUI-1, 30 dB | within 64 LSB RMS and 256 LSB peak | worst record RMS and peak at 0, -9, -18, -27, -36, -45, -54 and -63 dB: 12.6/50, 10.0/34, 11.4/59, 9.1/37, 12.0/38, 15.8/115, 10.8/38 and 9.3/39 LSB. Frames were found at every level, so the sweep did not reach a level where detection stops | `make -C dv/tb test TESTS=level_sweep` |
 | Dropped samples, 32 streams at 11 Msps | none over 200 frames each | none: 32 streams at 11 Msps, 200 frames each (1,056-sample frames of preamble, FCH and one symbol at a 1/32 prefix, gaps of 700 to 763 samples), 6,400 of 6,400 frames found and matched | `dv/tb/targets.sh target_nodrop 0 9 3` |
-| Tests | all pass | 83 passed, 0 failed, with `slip11` and `level_rise` reported as the two known failures | `make test` |
-| Line and branch coverage | 90% each | 98.8% lines (644 of 652), 98.8% branches (1,239 of 1,254), 52 of 53 cover points, over the 1- and 8-stream builds | `make coverage` |
-| Formal proofs | pass | 13 of 13 proofs and their four concurrent-SVA simulations (bounds in `formal/README.rst`) | `make formal` |
-| Mutants | all killed, at most two waived | 37 killed and 2 waived with their reasons, of 39 (deliberate test bugs on copies, `dv/mutants/table.rst`) | `make mutants` |
+| Tests | all pass | 91 passed, 0 failed, no known failures | `make test` |
+| Line and branch coverage | 90% each | 98.5% lines (648 of 658), 99.0% branches (1,269 of 1,282), 55 of 55 cover points, over the 1- and 8-stream builds | `make coverage` |
+| Formal proofs | pass | 17 of 17 proofs and their four concurrent-SVA simulations (bounds in `formal/README.rst`) | `make formal` |
+| Mutants | all killed, at most two waived | 45 killed, 2 waived with their reasons and 1 proved equivalent (`formal/pilot_busy`), of 48 (deliberate test bugs on copies, `dv/mutants/table.rst`) | `make mutants` |
 | Clock at the ASAP7 slow corner, after synthesis | 425 MHz (2,353 ps), no negative slack | missed or unmeasured (known issues). Eight units synthesized alone meet it with +814.8 ps or more (Synthesis by unit). The fine-timing engine's best figure is a worst setup slack of -317.5 ps on 16 endpoints, on an older tree before the far-path scan. The full design, the engine, the correlator, the history and the channel estimator did not finish synthesis here | `make synth SYN_TOP=<unit>`; the engine's figure from the flow's `synth` step with `DESIGN_NAME=fmg_fine_timing`, timed by `syn/synth_timing.tcl` |
 | Layout, `fmg_ingress` at 32 streams | every net routed, no DRC, no negative slack | 2,065 cells, routed with 0 DRC violations, worst setup slack +1,313 ps, worst hold slack +0.8 ps (worst over the slow and fast corners) | `make pnr PNR_TOP=fmg_ingress PNR_PARAMS="NUM_STREAMS 32" PNR_VARIANT=pnr_ingress_s32` |
 | Layouts of small units | every net routed, no DRC, no negative slack | `fmg_ref_ram` 103 cells, setup +1,488 ps, hold +35.2 ps. One FFT SDF stage (DELAY 128) 748 cells, +1,252 / +17.0 ps. `fmg_ft_queue` 98 cells, +1,497 / +7.6 ps. `fmg_fft_reorder` 749 cells, +1,259 / +20.8 ps. `fmg_out_buf` at 8 streams 10,478 cells (15,201 placed, 12 macros, 153 minutes of flow), +392.1 / +2.0 ps. All routed with 0 DRC on commit 19ca627. `fmg_cfo` 21,942 cells (26,821 placed, 10 macros, 4,270 um2, 43.9% utilization, 133 minutes of flow), +1,169.1 / +34.2 ps, on commit bdab017. The slack is the worst over the slow and fast corners | `make pnr PNR_TOP=fmg_ref_ram PNR_PARAMS="" PNR_VARIANT=pnr_ref_ram CORE_UTILIZATION=20`, and likewise `PNR_TOP=fmg_fft_sdf_stage PNR_PARAMS="DELAY 128 IN_W 19 MINUS_J 0"`, `PNR_TOP=fmg_ft_queue`, `PNR_TOP=fmg_fft_reorder` `PNR_TOP=fmg_out_buf PNR_PARAMS="NUM_STREAMS 8"` and `PNR_TOP=fmg_cfo PNR_PARAMS="" PNR_VARIANT=pnr_cfo` |
-| RTL with the ASAP7 macro models | passes | `single_smoke` (1 stream) and `aligned32` (32 streams) pass | `make gates-macros`, `make gates-macros GATES_STREAMS=32 GATES_TEST=aligned32` |
+| RTL with the ASAP7 macro models | passes | `single_smoke` (1 stream) and `aligned32` (32 streams) pass, after the RAM wrapper lost its read hold in the history and reorder banks | `make gates-macros`, `make gates-macros GATES_STREAMS=32 GATES_TEST=aligned32` |
 | Simulation speed | | 10,000 to 19,000 cycles/s a run with five runs side by side on a loaded 8-core machine | `make -C dv/tb test` (`build/tb/results.txt`) |
 | Target run time | | `target_sui3` and `target_mobile`, 40 parts (8,000 frames) each, side by side with 4 jobs each, in about 100 minutes, and `target_nodrop` 10 parts in 13 minutes with 3 jobs, on the shared 8-core machine | `dv/tb/targets.sh` |
-| CI time | half an hour | 21 minutes on this 8-core machine with a synthesis and a layout running beside it | `.ci/run` |
+| CI time | half an hour | 23 minutes on this 8-core machine with one layout running beside it | `.ci/run` |
 
 ### Synthesis by unit
 
@@ -224,8 +230,9 @@ test: the failing tests stay in the suite.
   the known table gains (about 2.0% and 2.3% worst at ideal timing), and it
   would be a new datapath.
 - The stated-length target runs ran on commit 19ca627 and have not been
-  repeated on the final tree. Changes since then that can move their
-  records: the search sample after a tracked frame (detection after a
+  repeated in full on the final tree, where parts 0 to 3 of each (800 of
+  8,000 frames) pass with design and model alike. Changes since then that
+  can move their records: the search sample after a tracked frame (detection after a
   frame), the section-B phase origin of the model (SYMBOL phase and
   clipped carriers), the stated slip reach, the zero pilot angle (a window
   of zeros no longer slips), the frame tag, the counters of records that
@@ -263,7 +270,7 @@ test: the failing tests stay in the suite.
   (`formal/pilot_busy`), and that harness could settle m06 too.
 - `make pnr` has laid out `fmg_ingress` (32 streams), `fmg_out_buf` (8
   streams), `fmg_cfo`, `fmg_ref_ram`, one FFT SDF stage, `fmg_fft_reorder`
-  and `fmg_ft_queue`. `fmg_regs` at 1 stream (9,057 cells, with `CORE_UTILIZATION=20` for its 3,588 pins and `PNR_BUFFER_PERCENT=60` for the hold repair of its count-bus inputs) passed clock-tree synthesis at +0.3 ps hold and global routing at +1,054.6 ps setup, and was still in detailed routing (27 violations left at 90% of its iteration) when this tree was made, so it is not signed off. Too big whole at any parameter:
+  and `fmg_ft_queue`. `fmg_regs` at 1 stream (9,057 cells, with `CORE_UTILIZATION=20` for its 3,588 pins and `PNR_BUFFER_PERCENT=60` for the hold repair of its count-bus inputs) passed clock-tree synthesis at +0.3 ps hold and global routing at +1,054.6 ps setup, and was killed in detailed routing (27 violations left at 90% of its third iteration) while the machine was out of memory, so it is not signed off. Too big whole at any parameter:
   `fmg_correlator` (83,983 cells at 1 stream), `fmg_history` (109,933 at
   8 streams before its read hold went), `fmg_chan_est` and
   `fmg_fine_timing`. Not reached in time: `fmg_stream_sched` (23,030 cells
