@@ -459,9 +459,10 @@ so, and the README lists it among the known issues.
        kept).
    * - R8-8
      - A restart spacing in hardware (``doc/design.rst``) would keep the
-       4-bit epoch from wrapping onto a waiting item. Its review found four
-       faults. A held enable after a disable misses a preamble that starts
-       right after it, and software cannot see when a request applies. The
+       4-bit epoch from wrapping onto a waiting item. Its review found
+       three faults. A held enable after a disable misses a preamble that
+       starts right after it, and software cannot see when a request
+       applies. The
        merge of requests is defined only for a disable followed by an
        enable. And the life of a FRAME header under output back-pressure
        is not shown to be bounded.

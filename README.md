@@ -210,7 +210,7 @@ test: the failing tests stay in the suite.
   item would then be taken as current. The specification forbids that
   rate of restarts, disables and enables, but the block does not enforce
   it. A restart spacing in hardware is designed (`doc/design.rst`,
-  "Restart spacing") and its review (R8-8) found four faults to settle
+  "Restart spacing") and its review (R8-8) found three faults to settle
   first, so it is not built.
 - The frame tag on slips and window ends is 2 bits. It relies on two found
   frames of a stream lying at least about 9,000 cycles apart and on a
