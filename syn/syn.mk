@@ -227,3 +227,25 @@ gates-macros: gates-test-line
 	  > $(SYN_GATES)/macros.build.log 2>&1 || \
 	  { tail -n 20 $(SYN_GATES)/macros.build.log; echo "FAIL: gates_macros_$(GATES_TEST) build"; exit 1; }
 	$(call gates_run,$(SYN_GATES)/macros,gates_macros_$(GATES_TEST))
+
+# Generic area of every unit at the default build (yosys synth -flatten
+# -noabc, RAM macros as black boxes), side by side, against the budgets in
+# syn/area_budgets.txt. Parts are sub-units, measured alone and counted in
+# their unit too.
+AREA_UNITS ?= fmg_ingress fmg_stream_sched fmg_history fmg_correlator fmg_cfo \
+  fmg_fine_timing fmg_win_reader fmg_fft fmg_chan_est fmg_out_buf fmg_regs fmg_ref_ram
+AREA_PARTS ?= fmg_ft_metric fmg_ft_xcorr fmg_ft_far fmg_ft_snapshot fmg_ft_decide \
+  fmg_nco_lane fmg_correlator_norm fmg_cordic fmg_chan_ls fmg_chan_pilot \
+  fmg_chan_inverse fmg_equalizer fmg_regs_counters
+AREA_BUILD := $(abspath $(BUILD))/area
+AREA_JOBS ?= 4
+
+.PHONY: area
+area:
+	@mkdir -p $(AREA_BUILD)
+	@rm -f $(AREA_BUILD)/*.line
+	@printf '%s\n' $(AREA_UNITS) $(AREA_PARTS) | \
+	  xargs -P $(AREA_JOBS) -I{} sh -c 'syn/area.sh {} $(AREA_BUILD)/{} > $(AREA_BUILD)/{}.line 2>&1 || \
+	    echo "{} FAILED (log in $(AREA_BUILD)/{}.log)" > $(AREA_BUILD)/{}.line'
+	@python3 syn/area_table.py --budgets syn/area_budgets.txt --units $(AREA_UNITS) \
+	  --parts $(AREA_PARTS) --lines $(AREA_BUILD)
