@@ -25,7 +25,9 @@ FORMAL_PROOFS := \
   regs_counters:prove \
   regs_counters:cover \
   pilot_busy:prove \
-  pilot_busy:cover
+  pilot_busy:cover \
+  est_busy:prove \
+  est_busy:cover
 
 # Harness runs in Verilator with random stimulus, each with its unit's sources
 FORMAL_SIMS := ingress ft_queue fft_reorder history
