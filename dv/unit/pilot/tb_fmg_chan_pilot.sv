@@ -75,29 +75,37 @@ module tb_fmg_chan_pilot
   end
 
   // Busy must be set in every cycle from the one after a start up to and
-  // including done, because the estimator reports the block idle on it, and
-  // clear when nothing is in flight.
+  // including done, because it is a term of the estimator's busy, and clear
+  // when nothing is in flight. Starts are sampled on the clock edge, so the
+  // check does not race the driver.
+  logic started_q;
+
+  always @(posedge clk) begin
+    started_q <= rst_n && start;
+  end
+
   always @(negedge clk) begin
     if (rst_n) begin
-      if (in_flight && !busy) begin
-        if (busy_low == 0) busy_low_first = flight_cycles;
-        busy_low++;
+      if (started_q) begin
+        in_flight     = 1'b1;
+        flight_cycles = 0;
       end
-      if (!in_flight && busy) fail("busy with no symbol in flight");
-      if (done && !in_flight) fail("done with no symbol in flight");
       if (in_flight) begin
         busy_checks++;
         flight_cycles++;
+        if (!busy) begin
+          if (busy_low == 0) busy_low_first = flight_cycles;
+          busy_low++;
+        end
         if (flight_cycles > DONE_LIMIT) fail("no done after a start");
+      end else if (busy) begin
+        fail("busy with no symbol in flight");
       end
+      if (done && !in_flight) fail("done with no symbol in flight");
       if (done) begin
         in_flight = 1'b0;
         windows_done++;
         if (flight_cycles > latency_max) latency_max = flight_cycles;
-      end
-      if (start) begin
-        in_flight     = 1'b1;
-        flight_cycles = 0;
       end
     end
   end
@@ -111,7 +119,7 @@ module tb_fmg_chan_pilot
     start = 1'b1;
     @(negedge clk);
     start = 1'b0;
-    while (in_flight) begin
+    while (!done) begin
       if ($urandom_range(0, 9) == 0) begin
         clear        = 1'b1;
         clear_stream = STREAM_INDEX_W'($urandom_range(0, NUM_STREAMS - 1));
