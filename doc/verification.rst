@@ -27,13 +27,30 @@ Testbench                  Builds                  Covers
 ``tb_fmg_win_reader``      4 streams               window launch, eviction, window gain, slips and ignored slips, stale windows
 ``tb_fmg_chan_est``        16 streams              estimate, equalizer and reliability against ``chan_vectors.py``, slips
 ``tb_fmg_chan_rotate``     fixed                   the rotation CORDIC bit-exact against ``rotate_vectors.py``
+``tb_fmg_chan_pilot``      4 streams               tracker ``busy`` from each start to its done, one done a start, a window of zeros
 ``tb_fmg_out_buf``         32 streams              record FIFO, drops, FRAME release order, backpressure
 ``tb_fmg_regs``            1, 8, 32 streams        register map, access errors, counters, interrupts, preamble table
+``tb_fmg_ram``             fixed                   both RAM wrappers built with the ASAP7 macros against their behavioural builds
 ========================== ======================= ==================================================================================
 
 The builds column gives ``NUM_STREAMS`` and, where it matters,
 ``SAMPLE_W``. A unit without either parameter has one fixed build. Each unit
 directory has a ``run.sh`` with the file list and seeds.
+
+``tb_fmg_ram`` puts two copies of each wrapper side by side in one
+simulation, the second preprocessed with ``FMG_ASAP7_MACROS`` and renamed,
+and drives both with the same random reads, writes, idle runs and reads of
+the address just written, from a fixed seed for each shape. It covers every
+macro kind either wrapper can choose, alone and tiled in width and depth,
+most with a padded last column, the single-port shapes with ``HOLD_READ`` on
+and off, the smallest macro size (4,097 bits) and a shape just below it.
+The read data of both copies is compared with the test's own copy of the
+contents in the cycle after each read and, where the wrapper holds it, in
+every later cycle up to the next read. A read on the two-port wrapper of
+the address being written returns the old word. Probes bound into the macro
+models count the tiles each copy places, so a wrong kind or tiling fails
+too. The single-port kind 64x256 is never chosen (64x21 tiles any shape in
+less area) and has no shape here.
 
 Top-level tests
 ---------------
