@@ -23,6 +23,12 @@ module fmg_correlator_norm
   localparam int unsigned POWER_W = SQUARE_W + 1;
   localparam int unsigned POWER_SHIFT_W = $clog2(POWER_W + 1);
 
+  // The one's complement of a sum has a clear top bit, so its length is at
+  // most SUM_W - 1 and the first shift at most SUM_W - MANT_W. The power
+  // shift is at most POWER_W - MANT_W.
+  localparam int unsigned MANT_SHIFT_W = $clog2(SUM_W - MANT_W + 1);
+  localparam int unsigned CUT_W = $clog2(POWER_W - MANT_W + 1);
+
   // Bit length of a non-negative value, zero for zero
   function automatic logic [SHIFT_W-1:0] bit_length(logic [SUM_W-1:0] value);
     bit_length = '0;
@@ -38,11 +44,29 @@ module fmg_correlator_norm
     end
   endfunction
 
+  // Square of a signed mantissa
+  // We square the one's complement m and add 2m + 1 for a negative value,
+  // and sum only the triangle of partial products, half of a multiplier.
+  function automatic logic [SQUARE_W-1:0] square(logic signed [MANT_W-1:0] value);
+    logic [  MANT_W-2:0] magnitude;
+    logic [SQUARE_W-1:0] row;
+    magnitude = value[MANT_W-2:0] ^ {(MANT_W - 1) {value[MANT_W-1]}};
+    square = value[MANT_W-1] ? SQUARE_W'({magnitude, 1'b1}) : '0;
+    for (int unsigned i = 0; i < MANT_W - 1; i++) begin
+      row = '0;
+      row[2*i] = magnitude[i];
+      for (int unsigned j = i + 1; j < MANT_W - 1; j++) begin
+        row[i+j+1] = magnitude[i] & magnitude[j];
+      end
+      square = square + row;
+    end
+  endfunction
+
   logic        [      LATENCY-2:0] valid_q;
 
   logic        [        SUM_W-1:0] magnitude_bits;
   logic        [      SHIFT_W-1:0] length;
-  logic        [      SHIFT_W-1:0] shift_q1;
+  logic        [ MANT_SHIFT_W-1:0] shift_q1;
   csum_t                           p_q1;
   logic signed [        SUM_W-1:0] r_q1;
 
@@ -60,7 +84,7 @@ module fmg_correlator_norm
   logic        [POWER_SHIFT_W-1:0] power_bits;
   logic        [      POWER_W-1:0] power_a_q5;
   logic        [      POWER_W-1:0] power_b_q5;
-  logic        [POWER_SHIFT_W-1:0] power_shift_q5;
+  logic        [        CUT_W-1:0] power_shift_q5;
 
   // Only the low MANT_W bits survive the shifts
   /* verilator lint_off UNUSEDSIGNAL */
@@ -89,9 +113,9 @@ module fmg_correlator_norm
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      shift_q1 <= (length > SHIFT_W'(MANT_W - 1)) ? length - SHIFT_W'(MANT_W - 1) : '0;
-      p_q1     <= in_p;
-      r_q1     <= in_r;
+      shift_q1 <= (length > SHIFT_W'(MANT_W - 1)) ? MANT_SHIFT_W'(length - SHIFT_W'(MANT_W - 1)) : '0;
+      p_q1 <= in_p;
+      r_q1 <= in_r;
     end
   end
 
@@ -111,9 +135,9 @@ module fmg_correlator_norm
   // Stage 3: squares
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      square_re_q3 <= SQUARE_W'(p_re_q2 * p_re_q2);
-      square_im_q3 <= SQUARE_W'(p_im_q2 * p_im_q2);
-      square_r_q3  <= SQUARE_W'(r_q2 * r_q2);
+      square_re_q3 <= square(p_re_q2);
+      square_im_q3 <= square(p_im_q2);
+      square_r_q3  <= square(r_q2);
     end
   end
 
@@ -132,7 +156,7 @@ module fmg_correlator_norm
     if (valid_q[3]) begin
       power_a_q5 <= power_a_q4;
       power_b_q5 <= power_b_q4;
-      power_shift_q5 <= (power_bits > POWER_SHIFT_W'(MANT_W)) ? power_bits - POWER_SHIFT_W'(MANT_W) : '0;
+      power_shift_q5 <= (power_bits > POWER_SHIFT_W'(MANT_W)) ? CUT_W'(power_bits - POWER_SHIFT_W'(MANT_W)) : '0;
     end
   end
 
