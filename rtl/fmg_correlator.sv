@@ -24,6 +24,8 @@ module fmg_correlator
   localparam int unsigned STORE_ADDR_W = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
   localparam int unsigned PREADD_W = SAMPLE_W_MAX + 1;
   localparam int unsigned SQUARE_W = 2 * SAMPLE_W_MAX - 1;
+  localparam int unsigned POWER_W = 2 * SAMPLE_W_MAX;
+  localparam int unsigned POWER_DELTA_W = POWER_W + 1;
   localparam int unsigned PRODUCT_W = SAMPLE_W_MAX + PREADD_W;
   localparam int unsigned PAIR_W = 2 * SAMPLE_W_MAX + 1;
   localparam int unsigned DELTA_W = PAIR_W + 1;
@@ -94,11 +96,6 @@ module fmg_correlator
     logic signed [PRODUCT_W-1:0] k2;
     logic signed [PRODUCT_W-1:0] k3;
   } gauss_terms_t;
-
-  typedef struct packed {
-    logic [SQUARE_W-1:0] rr;
-    logic [SQUARE_W-1:0] ii;
-  } square_terms_t;
 
   typedef struct packed {
     logic signed [PAIR_W-1:0] re;
@@ -195,13 +192,9 @@ module fmg_correlator
     end
   endfunction
 
-  function automatic square_terms_t squares(cplx16_t a);
-    squares.rr = square(a.re);
-    squares.ii = square(a.im);
-  endfunction
-
-  function automatic logic signed [PAIR_W-1:0] power(square_terms_t terms);
-    power = PAIR_W'(terms.rr) + PAIR_W'(terms.ii);
+  // Both squares go into one adder tree
+  function automatic logic [POWER_W-1:0] power(cplx16_t a);
+    power = POWER_W'(square(a.re)) + POWER_W'(square(a.im));
   endfunction
 
   function automatic logic signed [PREADD_W-1:0] preadd_sum(logic signed [SAMPLE_W_MAX-1:0] a,
@@ -240,72 +233,71 @@ module fmg_correlator
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Pipeline valids and tags, stage k in element k
-  logic          [        CORR_LATENCY:1] valid_q;
-  corr_tag_t     [           SUM_STAGE:1] tag_q;
-  metric_tag_t   [BEST_STAGE:SUM_STAGE+1] metric_tag_q;
-  logic          [       NUM_STREAMS-1:0] stream_live_q;
+  logic         [        CORR_LATENCY:1] valid_q;
+  corr_tag_t    [           SUM_STAGE:1] tag_q;
+  metric_tag_t  [BEST_STAGE:SUM_STAGE+1] metric_tag_q;
+  logic         [       NUM_STREAMS-1:0] stream_live_q;
 
   // Operands, products and sums
-  operands_t                              operands_q1;
-  gauss_terms_t                           now_lag64_q2;
-  gauss_terms_t                           leave192_q2;
-  gauss_terms_t                           now_lag128_q2;
-  gauss_terms_t                           leave128_q2;
-  square_terms_t                          now_squares_q2;
-  square_terms_t                          leave192_squares_q2;
-  square_terms_t                          leave128_squares_q2;
+  operands_t                             operands_q1;
+  gauss_terms_t                          now_lag64_q2;
+  gauss_terms_t                          leave192_q2;
+  gauss_terms_t                          now_lag128_q2;
+  gauss_terms_t                          leave128_q2;
+  logic         [           POWER_W-1:0] power_now_q2;
+  logic         [           POWER_W-1:0] power_leave192_q2;
+  logic         [           POWER_W-1:0] power_leave128_q2;
 
-  pair_t                                  now_lag64_q3;
-  pair_t                                  leave192_q3;
-  pair_t                                  now_lag128_q3;
-  pair_t                                  leave128_q3;
-  logic signed   [            PAIR_W-1:0] power_now_q3;
-  logic signed   [            PAIR_W-1:0] power_leave192_q3;
-  logic signed   [            PAIR_W-1:0] power_leave128_q3;
+  pair_t                                 now_lag64_q3;
+  pair_t                                 leave192_q3;
+  pair_t                                 now_lag128_q3;
+  pair_t                                 leave128_q3;
+  logic signed  [     POWER_DELTA_W-1:0] delta_r64_q3;
+  logic signed  [     POWER_DELTA_W-1:0] delta_r128_q3;
 
-  delta_t                                 delta_p64_q4;
-  logic signed   [           DELTA_W-1:0] delta_r64_q4;
-  delta_t                                 delta_p128_q4;
-  logic signed   [           DELTA_W-1:0] delta_r128_q4;
+  delta_t                                delta_p64_q4;
+  logic signed  [     POWER_DELTA_W-1:0] delta_r64_q4;
+  delta_t                                delta_p128_q4;
+  logic signed  [     POWER_DELTA_W-1:0] delta_r128_q4;
 
-  corr_sums_t                             store_sums;
-  corr_sums_t                             old_sums;
-  logic                                   start_clear;
-  logic          [          BEST_STAGE:5] restart_q;
-  corr_split_t                            split_q5;
-  corr_sums_t                             sums_q6;
-  logic          [MANT_STAGE:SUM_STAGE+1] r64_positive_q;
+  corr_sums_t                            store_sums;
+  corr_sums_t                            old_sums;
+  logic                                  start_clear;
+  logic         [          BEST_STAGE:5] restart_q;
+  corr_split_t                           split_q5;
+  corr_sums_t                            sums_q6;
+  logic         [MANT_STAGE:SUM_STAGE+1] r64_positive_q;
 
   // Delay RAM
-  logic          [      DELAY_ADDR_W-1:0] delay_pointer_q;
-  corr_delay_t                            delay_write;
-  corr_delay_t                            delayed;
+  logic         [      DELAY_ADDR_W-1:0] delay_pointer_q;
+  corr_delay_t                           delay_write;
+  corr_delay_t                           delayed;
 
   // Metric mantissas and comparisons
-  logic          [            MANT_W-1:0] a64_q12;
-  logic          [            MANT_W-1:0] b64_q12;
-  logic          [            MANT_W-1:0] a128_q12;
-  logic          [            MANT_W-1:0] b128_q12;
-  logic          [            MANT_W-1:0] a64_q13;
-  logic          [     THR_PRODUCT_W-1:0] threshold_q13;
-  logic                                   gate_q13;
-  logic          [            MANT_W-1:0] a128_q13;
-  logic          [            MANT_W-1:0] b128_q13;
-  corr_best_t                             store_best;
-  corr_best_t                             best_start;
-  logic                                   above64_q14;
-  logic          [            MANT_W-1:0] a128_q14;
-  logic          [            MANT_W-1:0] b128_q14;
-  corr_best_t                             best_q15;
-  logic          [            MANT_W-1:0] a128_q15;
-  logic          [            MANT_W-1:0] b128_q15;
-  logic                                   above64_q15;
-  logic          [           CROSS_W-1:0] cross_new_q15;
-  logic          [           CROSS_W-1:0] cross_best_q15;
-  logic                                   greater;
-  logic                                   take;
-  corr_best_t                             current;
-  corr_best_t                             best_next;
+  logic         [            MANT_W-1:0] a64_q12;
+  logic         [            MANT_W-1:0] b64_q12;
+  logic         [            MANT_W-1:0] a128_q12;
+  logic         [            MANT_W-1:0] b128_q12;
+  logic         [            MANT_W-1:0] a64_q13;
+  logic         [     THR_PRODUCT_W-1:0] threshold_q13;
+  logic                                  gate_q13;
+  logic         [            MANT_W-1:0] a128_q13;
+  logic         [            MANT_W-1:0] b128_q13;
+  corr_best_t                            store_best;
+  corr_best_t                            best_start;
+  logic                                  above64_q14;
+  logic         [            MANT_W-1:0] a128_q14;
+  logic         [            MANT_W-1:0] b128_q14;
+  corr_best_t                            best_q15;
+  logic         [            MANT_W-1:0] a128_q15;
+  logic         [            MANT_W-1:0] b128_q15;
+  logic                                  above64_q15;
+  logic         [           CROSS_W-1:0] cross_new_q15;
+  logic         [           CROSS_W-1:0] cross_best_q15;
+  logic                                  greater;
+  logic                                  take;
+  corr_best_t                            current;
+  corr_best_t                            best_next;
 
   // The stage numbers below assume this latency
   if (CORR_LATENCY != DECIDE_STAGE + 1) begin : g_latency_check
@@ -395,7 +387,7 @@ module fmg_correlator
     end
   end
 
-  // Stage 2: products and squares
+  // Stage 2: products and powers
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
       now_lag64_q2 <= entering_terms(
@@ -426,22 +418,21 @@ module fmg_correlator
           operands_q1.leave256_sum,
           operands_q1.leave256_diff
       );
-      now_squares_q2 <= squares(operands_q1.now);
-      leave192_squares_q2 <= squares(operands_q1.leave192);
-      leave128_squares_q2 <= squares(operands_q1.leave128);
+      power_now_q2 <= power(operands_q1.now);
+      power_leave192_q2 <= power(operands_q1.leave192);
+      power_leave128_q2 <= power(operands_q1.leave128);
     end
   end
 
-  // Stage 3: complex products and powers
+  // Stage 3: complex products and power deltas
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
-      now_lag64_q3      <= entering_pair(now_lag64_q2);
-      leave192_q3       <= leaving_pair(leave192_q2);
-      now_lag128_q3     <= entering_pair(now_lag128_q2);
-      leave128_q3       <= leaving_pair(leave128_q2);
-      power_now_q3      <= power(now_squares_q2);
-      power_leave192_q3 <= power(leave192_squares_q2);
-      power_leave128_q3 <= power(leave128_squares_q2);
+      now_lag64_q3  <= entering_pair(now_lag64_q2);
+      leave192_q3   <= leaving_pair(leave192_q2);
+      now_lag128_q3 <= entering_pair(now_lag128_q2);
+      leave128_q3   <= leaving_pair(leave128_q2);
+      delta_r64_q3  <= POWER_DELTA_W'(power_now_q2) - POWER_DELTA_W'(power_leave192_q2);
+      delta_r128_q3 <= POWER_DELTA_W'(power_now_q2) - POWER_DELTA_W'(power_leave128_q2);
     end
   end
 
@@ -450,10 +441,10 @@ module fmg_correlator
     if (valid_q[3]) begin
       delta_p64_q4.re  <= DELTA_W'(now_lag64_q3.re) - DELTA_W'(leave192_q3.re);
       delta_p64_q4.im  <= DELTA_W'(now_lag64_q3.im) - DELTA_W'(leave192_q3.im);
-      delta_r64_q4     <= DELTA_W'(power_now_q3) - DELTA_W'(power_leave192_q3);
+      delta_r64_q4     <= delta_r64_q3;
       delta_p128_q4.re <= DELTA_W'(now_lag128_q3.re) - DELTA_W'(leave128_q3.re);
       delta_p128_q4.im <= DELTA_W'(now_lag128_q3.im) - DELTA_W'(leave128_q3.im);
-      delta_r128_q4    <= DELTA_W'(power_now_q3) - DELTA_W'(power_leave128_q3);
+      delta_r128_q4    <= delta_r128_q3;
     end
   end
 
@@ -479,10 +470,10 @@ module fmg_correlator
     if (valid_q[4]) begin
       split_q5.p64_re  <= split_add(old_sums.p64.re, delta_p64_q4.re);
       split_q5.p64_im  <= split_add(old_sums.p64.im, delta_p64_q4.im);
-      split_q5.r64     <= split_add(old_sums.r64, delta_r64_q4);
+      split_q5.r64     <= split_add(old_sums.r64, DELTA_W'(delta_r64_q4));
       split_q5.p128_re <= split_add(old_sums.p128.re, delta_p128_q4.re);
       split_q5.p128_im <= split_add(old_sums.p128.im, delta_p128_q4.im);
-      split_q5.r128    <= split_add(old_sums.r128, delta_r128_q4);
+      split_q5.r128    <= split_add(old_sums.r128, DELTA_W'(delta_r128_q4));
       restart_q[5]     <= start_clear;
     end
   end

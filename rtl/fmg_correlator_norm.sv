@@ -62,38 +62,32 @@ module fmg_correlator_norm
     end
   endfunction
 
-  logic        [      LATENCY-2:0] valid_q;
+  logic [LATENCY-2:0] valid_q;
 
-  logic        [        SUM_W-1:0] magnitude_bits;
-  logic        [      SHIFT_W-1:0] length;
-  logic        [ MANT_SHIFT_W-1:0] shift_q1;
-  csum_t                           p_q1;
-  logic signed [        SUM_W-1:0] r_q1;
-
-  logic signed [       MANT_W-1:0] p_re_q2;
-  logic signed [       MANT_W-1:0] p_im_q2;
-  logic signed [       MANT_W-1:0] r_q2;
-
-  logic        [     SQUARE_W-1:0] square_re_q3;
-  logic        [     SQUARE_W-1:0] square_im_q3;
-  logic        [     SQUARE_W-1:0] square_r_q3;
-
-  logic        [      POWER_W-1:0] power_a_q4;
-  logic        [      POWER_W-1:0] power_b_q4;
-
-  logic        [POWER_SHIFT_W-1:0] power_bits;
-  logic        [      POWER_W-1:0] power_a_q5;
-  logic        [      POWER_W-1:0] power_b_q5;
-  logic        [        CUT_W-1:0] power_shift_q5;
+  logic [SUM_W-1:0] magnitude_bits;
+  logic [SHIFT_W-1:0] length;
+  logic [MANT_SHIFT_W-1:0] shift;
 
   // Only the low MANT_W bits survive the shifts
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [        SUM_W-1:0] p_re_shifted;
-  logic signed [        SUM_W-1:0] p_im_shifted;
-  logic signed [        SUM_W-1:0] r_shifted;
-  logic        [      POWER_W-1:0] power_a_shifted;
-  logic        [      POWER_W-1:0] power_b_shifted;
+  logic signed [SUM_W-1:0] p_re_shifted;
+  logic signed [SUM_W-1:0] p_im_shifted;
+  logic signed [SUM_W-1:0] r_shifted;
+  logic [POWER_W-1:0] power_a_shifted;
+  logic [POWER_W-1:0] power_b_shifted;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  logic signed [MANT_W-1:0] p_re_q1;
+  logic signed [MANT_W-1:0] p_im_q1;
+  logic signed [MANT_W-1:0] r_q1;
+
+  logic [POWER_W-1:0] power_a_q2;
+  logic [POWER_W-1:0] power_b_q2;
+
+  logic [POWER_SHIFT_W-1:0] power_bits;
+  logic [CUT_W-1:0] power_shift;
+  logic [LATENCY:3][MANT_W-1:0] mantissa_a_q;
+  logic [LATENCY:3][MANT_W-1:0] mantissa_b_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -103,72 +97,59 @@ module fmg_correlator_norm
     end
   end
 
-  // Stage 1: shared exponent of P and R
+  // Stage 1: shared exponent and 18-bit P and R
   // XOR with the sign gives the bits a signed value needs, one's complement
   // style, so no negation is required.
   assign magnitude_bits = (in_p.re ^ {SUM_W{in_p.re[SUM_W-1]}})
                         | (in_p.im ^ {SUM_W{in_p.im[SUM_W-1]}})
                         | (in_r ^ {SUM_W{in_r[SUM_W-1]}});
   assign length = bit_length(magnitude_bits);
+  assign shift = (length > SHIFT_W'(MANT_W - 1)) ? MANT_SHIFT_W'(length - SHIFT_W'(MANT_W - 1)) : '0;
+  assign p_re_shifted = in_p.re >>> shift;
+  assign p_im_shifted = in_p.im >>> shift;
+  assign r_shifted = in_r >>> shift;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      shift_q1 <= (length > SHIFT_W'(MANT_W - 1)) ? MANT_SHIFT_W'(length - SHIFT_W'(MANT_W - 1)) : '0;
-      p_q1 <= in_p;
-      r_q1 <= in_r;
+      p_re_q1 <= p_re_shifted[MANT_W-1:0];
+      p_im_q1 <= p_im_shifted[MANT_W-1:0];
+      r_q1    <= r_shifted[MANT_W-1:0];
     end
   end
 
-  // Stage 2: 18-bit P and R
-  assign p_re_shifted = p_q1.re >>> shift_q1;
-  assign p_im_shifted = p_q1.im >>> shift_q1;
-  assign r_shifted    = r_q1 >>> shift_q1;
-
+  // Stage 2: |P|^2 and R^2
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
-      p_re_q2 <= p_re_shifted[MANT_W-1:0];
-      p_im_q2 <= p_im_shifted[MANT_W-1:0];
-      r_q2    <= r_shifted[MANT_W-1:0];
+      power_a_q2 <= POWER_W'(square(p_re_q1)) + POWER_W'(square(p_im_q1));
+      power_b_q2 <= POWER_W'(square(r_q1));
     end
   end
 
-  // Stage 3: squares
+  // Stage 3: shared exponent of the powers and mantissas
+  assign power_bits = power_length(power_a_q2 | power_b_q2);
+  assign power_shift = (power_bits > POWER_SHIFT_W'(MANT_W)) ?
+      CUT_W'(power_bits - POWER_SHIFT_W'(MANT_W)) : '0;
+  assign power_a_shifted = power_a_q2 >> power_shift;
+  assign power_b_shifted = power_b_q2 >> power_shift;
+
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      square_re_q3 <= square(p_re_q2);
-      square_im_q3 <= square(p_im_q2);
-      square_r_q3  <= square(r_q2);
+      mantissa_a_q[3] <= power_a_shifted[MANT_W-1:0];
+      mantissa_b_q[3] <= power_b_shifted[MANT_W-1:0];
     end
   end
 
-  // Stage 4: |P|^2 and R^2
-  always_ff @(posedge clk) begin
-    if (valid_q[2]) begin
-      power_a_q4 <= POWER_W'(square_re_q3) + POWER_W'(square_im_q3);
-      power_b_q4 <= POWER_W'(square_r_q3);
+  // Stages 4 to 6: the mantissas wait here, where they are narrowest
+  for (genvar stage = 4; stage <= LATENCY; stage++) begin : g_delay
+    always_ff @(posedge clk) begin
+      if (valid_q[stage-2]) begin
+        mantissa_a_q[stage] <= mantissa_a_q[stage-1];
+        mantissa_b_q[stage] <= mantissa_b_q[stage-1];
+      end
     end
   end
 
-  // Stage 5: shared exponent of the powers
-  assign power_bits = power_length(power_a_q4 | power_b_q4);
-
-  always_ff @(posedge clk) begin
-    if (valid_q[3]) begin
-      power_a_q5 <= power_a_q4;
-      power_b_q5 <= power_b_q4;
-      power_shift_q5 <= (power_bits > POWER_SHIFT_W'(MANT_W)) ? CUT_W'(power_bits - POWER_SHIFT_W'(MANT_W)) : '0;
-    end
-  end
-
-  // Stage 6: mantissas
-  assign power_a_shifted = power_a_q5 >> power_shift_q5;
-  assign power_b_shifted = power_b_q5 >> power_shift_q5;
-
-  always_ff @(posedge clk) begin
-    if (valid_q[4]) begin
-      out_a <= power_a_shifted[MANT_W-1:0];
-      out_b <= power_b_shifted[MANT_W-1:0];
-    end
-  end
+  assign out_a = mantissa_a_q[LATENCY];
+  assign out_b = mantissa_b_q[LATENCY];
 
 endmodule
