@@ -19,9 +19,10 @@ module fmg_cordic #(
     output logic signed [ANGLE_W-1:0] out_angle
 );
 
-  // Three guard bits below the input and two above for the gain of 1.65
+  // Three guard bits below the input and two above it. The vector is at most
+  // sqrt(2) 2^(IN_W-1) long and grows by the gain of 1.65, under 4 times.
   localparam int unsigned GUARD_W = 3;
-  localparam int unsigned XY_W = IN_W + GUARD_W + 3;
+  localparam int unsigned XY_W = IN_W + GUARD_W + 2;
   localparam int unsigned TABLE_ANGLE_W = 24;
   localparam int unsigned MAX_ITERATIONS = 22;
 
