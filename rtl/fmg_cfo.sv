@@ -111,21 +111,13 @@ module fmg_cfo
 
   logic         [         LOW_W:0] low_re_q2;
   logic         [         LOW_W:0] low_im_q2;
-  csum_t                           p64_q2;
   csum_t                           p128_a_q2;
   csum_t                           p128_b_q2;
 
-  wide_cplx_t                      p64_q3;
   wide_cplx_t                      p128_q3;
 
-  logic         [    LENGTH_W-1:0] length64_q4;
-  logic         [    LENGTH_W-1:0] length128_q4;
-  wide_cplx_t                      p64_q4;
-  wide_cplx_t                      p128_q4;
-
-  vector_t                         vector64_q5;
-  vector_t                         vector128_q5;
-  vector_t                         vector128_q6;
+  vector_t                         vector64_q;
+  vector_t                         vector128_q;
   logic                            second_q6;
 
   logic                            cordic_valid;
@@ -217,15 +209,22 @@ module fmg_cfo
     if (valid_q[1]) begin
       low_re_q2 <= {1'b0, p128_a_q1.re[LOW_W-1:0]} + {1'b0, p128_b_q1.re[LOW_W-1:0]};
       low_im_q2 <= {1'b0, p128_a_q1.im[LOW_W-1:0]} + {1'b0, p128_b_q1.im[LOW_W-1:0]};
-      p64_q2    <= p64_q1;
       p128_a_q2 <= p128_a_q1;
       p128_b_q2 <= p128_b_q1;
     end
   end
 
+  // The lag-64 sum is scaled at once and both vectors wait in one register
+  // each, because launches are a round apart and the CORDIC takes them in
+  // stages 5 and 6.
+  always_ff @(posedge clk) begin
+    if (valid_q[1]) begin
+      vector64_q <= scale(widen(p64_q1), vector_length(widen(p64_q1)));
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
-      p64_q3 <= widen(p64_q2);
       p128_q3.re <= {
         (WIDE_W - LOW_W)'($signed(
             p128_a_q2.re[SUM_W-1:LOW_W]
@@ -245,32 +244,16 @@ module fmg_cfo
     end
   end
 
-  // Stages 4 and 5: scale both vectors to 18 bits
+  // Stage 4: lag-128 vector scaled to 18 bits
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
-      length64_q4  <= vector_length(p64_q3);
-      length128_q4 <= vector_length(p128_q3);
-      p64_q4       <= p64_q3;
-      p128_q4      <= p128_q3;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_q[4]) begin
-      vector64_q5  <= scale(p64_q4, length64_q4);
-      vector128_q5 <= scale(p128_q4, length128_q4);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_q[5]) begin
-      vector128_q6 <= vector128_q5;
+      vector128_q <= scale(p128_q3, vector_length(p128_q3));
     end
   end
 
   // Shared CORDIC, lag 64 first and lag 128 on the next cycle
   assign cordic_valid  = valid_q[5] || second_q6;
-  assign cordic_vector = second_q6 ? vector128_q6 : vector64_q5;
+  assign cordic_vector = second_q6 ? vector128_q : vector64_q;
 
   fmg_cordic #(
       .IN_W      (VECTOR_W),
