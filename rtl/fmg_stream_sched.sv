@@ -79,8 +79,10 @@ module fmg_stream_sched
   localparam int unsigned STAGE_UPDATE = STAGE_CORR_OUT + 1;
 
   localparam int unsigned SLOT_W = $clog2(NUM_SLOTS);
-  localparam int unsigned FILL_W = 10;
-  localparam int unsigned PLATEAU_W = 9;
+  // The fill count only needs to pass the longest tap distance, 256 + CP,
+  // and the plateau length its limit of 256 + 2 CP
+  localparam int unsigned FILL_W = $clog2(256 + CP_MAX + 1);
+  localparam int unsigned PLATEAU_W = $clog2(256 + 2 * CP_MAX + 1);
   localparam int unsigned HOLD_W = $clog2(PLATEAU_HOLD);
   localparam logic [FILL_W-1:0] FILL_MAX = '1;
   localparam int unsigned SEARCH_AHEAD_W = 8;
