@@ -286,6 +286,7 @@ module fmg_correlator
   corr_best_t                            store_best;
   corr_best_t                            best_start;
   logic                                  above64_q14;
+  logic                                  restart_q14;
   logic         [            MANT_W-1:0] a128_q14;
   logic         [            MANT_W-1:0] b128_q14;
   corr_best_t                            best_q15;
@@ -569,7 +570,7 @@ module fmg_correlator
     end
   end
 
-  // Best position store, read in stage 13 and written back in stage 15
+  // Best position store, read in stage 13 and written back with the choice
   fmg_ram_1r1w #(
       .WIDTH($bits(corr_best_t)),
       .DEPTH(NUM_STREAMS)
@@ -587,20 +588,13 @@ module fmg_correlator
   always_ff @(posedge clk) begin
     if (valid_q[BEST_STAGE]) begin
       above64_q14 <= gate_q13 && ({a64_q13, 16'b0} >= threshold_q13);
+      restart_q14 <= restart_q[BEST_STAGE];
       a128_q14    <= a128_q13;
       b128_q14    <= b128_q13;
     end
   end
 
   // Stage 15: cross products
-  logic restart_q14;
-
-  always_ff @(posedge clk) begin
-    if (valid_q[BEST_STAGE]) begin
-      restart_q14 <= restart_q[BEST_STAGE];
-    end
-  end
-
   assign best_start = restart_q14 ? '0 : store_best;
 
   always_ff @(posedge clk) begin
