@@ -61,6 +61,20 @@ the update. The bit is cleared by the frame's "frame done" event in any
 state, which is how a false decision knows whether to go back to TRACK.
 The correlator takes a new first peak in TRACK as it does in SEARCH.
 
+Widths
+~~~~~~
+
+Every field the scheduler carries is read at its last stage, so the audit
+narrowed one count. The fill count only has to pass the longest tap
+distance, ``256 + CP`` or at most 320, and it saturates, so 9 bits give the
+same masks as 10 did. The plateau length is bounded by its limit of
+``256 + 2 CP`` (384) and keeps its 9 bits. The sample goes on to the history
+write-back with its full 64-bit time because the latest time is stored
+whole. The ingress FIFO holds the rounded sample, the full time and the
+arrival cycle, all of which leave with the sample, so nothing was narrowed
+there. Storing ``SAMPLE_W`` bits a component at the narrower builds would
+not save a macro tile of its 128-word RAM.
+
 History
 -------
 
@@ -85,24 +99,146 @@ bank it selects. Note that the behavioural model without the hold returns
 unknown data after a cycle with no access, as the macros do, so a reader
 that relied on held data would fail in simulation as well.
 
+The history was audited as well and is unchanged. An entry keeps
+``SAMPLE_W`` bits a component and the 20-bit time and arrival fields that
+the specification and the 20-bit cycle counter set. The written count is a
+full 32-bit index and the latest time a full 64-bit time. The response
+registers hold whole columns because the unit's ports and tests see them.
+The scheduler reads only three samples of column B, so the other bits of
+that register have no load in the full design.
+
 Correlator and CFO
 ------------------
 
-The correlator keeps each stream's four sums and its best lag-128 position
-in a 32-entry store, read when the sample enters and written back 16 cycles
-later. The 40-bit accumulations are split over two stages. Normalization
-uses a pipelined leading-one detector, and all metric compares are 18 x 18
-multiplies of mantissas.
+The correlator keeps each stream's four sums in one 32-entry store and its
+best lag-128 position in another. A sample passes the stages below, one a
+cycle, and its result leaves in cycle 16.
+
+====== ==================================================================
+Stage  Step
+====== ==================================================================
+1      taps registered, with the pre-adds of the conjugate products
+2      twelve 16 x 17 products, three powers ``|r|^2``
+3      real and imaginary parts of the four products, power differences
+4      entering minus leaving terms, sum store data arrives
+5, 6   40-bit accumulate in two halves, sums written back and into the
+       delay RAM
+7      shared exponent and 18-bit ``P`` and ``R`` of each lag
+8      ``A = |P|^2`` and ``B = R^2``, each in one adder tree
+9      second shift, 18-bit mantissas
+10-12  mantissas wait (the narrowest point of the pipeline)
+13     ``thr64 * B64``, best store read
+14     ``A64 * 2^16 >= thr64 * B64``, best store data arrives
+15     the two lag-128 cross products, delay RAM data arrives
+16     lag-128 compare and choice of the best position, into the result
+====== ==================================================================
+
+Each conjugate product ``a conj(b)`` takes three multiplies instead of four.
+For the entering products ``k1 = a_r (b_r - b_i)``, ``k2 = b_r (a_i - a_r)``
+and ``k3 = b_i (a_r + a_i)`` give ``Re = k1 + k3`` and ``Im = k1 + k2``, so
+the two pre-adds of ``r(n)`` serve both lags. The leaving products share
+``r(n-256-CP)`` instead, with ``k1 = b_r (a_r + a_i)``,
+``k2 = a_i (b_i - b_r)`` and ``k3 = a_r (b_r + b_i)``, ``Re = k1 + k2`` and
+``Im = k1 - k3``. Squares are built from the triangle of partial products
+of the one's complement magnitude ``m``, plus ``2m + 1`` for a negative
+value, which is about half of a general multiplier.
+
+The sums, index, state and stream of a sample are needed again only at the
+decision, nine stages later. Instead of carrying those 240 bits through
+flops, we write them in stage 6 into a 32-row delay RAM at a free-running
+pointer and read back the row written eight cycles earlier. Every sample
+moves one stage a cycle, so that row is always the sample's own. The gate
+and threshold go on in flops to stage 13, and the best position is read in
+stage 13, so that only one register holds it before the choice.
 
 The CFO unit holds a queue with room for a job of every stream, because
 streams in adjacent slots can post in adjacent cycles. It launches one job
 a round through a shared 18-iteration CORDIC and adds the lag-64 unwrapping.
+Launches are a round apart, so each lag's vector is scaled to 18 bits as
+soon as its sum is complete and held in one register until the CORDIC takes
+it, the lag-64 vector in stage 2 and the summed lag-128 vector in stage 4.
 The NCO lane is stateless: it multiplies the increment by the sample's
 offset, looks up a quarter-wave table of 1,024 entries and rotates the
 sample, in six cycles. The cosine of entry ``i`` is entry ``1023 - i``, and
 exactly one of the two lies in the lower half, so a lane reads each 512-entry
 half once and swaps the answers when ``i`` is in the upper half. This saves
 about 40% of the table logic and leaves every output bit as it was.
+
+Widths
+~~~~~~
+
+The widths below follow from the sample format (s2.13, at most ``2^15`` in
+magnitude a component) and the window lengths of the specification
+(``192 + CP`` and ``128 + CP`` terms, at most 256).
+
+======================== ====== ============================================
+Value                    Bits   Bound
+======================== ====== ============================================
+pre-add                  17     ``|a_r +- a_i| <= 2^16``
+product ``k``            33     ``2^15 * 2^16 = 2^31``
+``Re``, ``Im`` of a pair 33     at most ``2^31``, exact, so the sum of two
+                                ``k`` may wrap on the way
+``|r|^2``                32     ``2 * 2^30 = 2^31``, unsigned
+power difference         33     ``+-2^31`` (was carried in 34)
+``P`` difference         34     ``+-2^32``
+sums                     40     ``256 * 2^31 = 2^39`` (see below)
+first norm shift         5      the one's complement of a sum has at most
+                                39 significant bits, so at most 22 (was 6)
+``A``, ``B``             36, 35 ``2 * 2^34`` and ``2^34``
+second norm shift        5      at most ``36 - 18 = 18`` (was 6)
+CORDIC ``x``, ``y``      23     ``sqrt(2) 2^17 * 1.65 * 2^3 < 2^22`` (was 24)
+======================== ====== ============================================
+
+The CORDIC bound was also checked by running the integer iterations on the
+corners and 200,000 vectors of the largest length. The largest value seen
+is 2,441,999, against 4,194,303 for 23 bits. The sums are at the bound. At
+a 1/4 prefix, a run of 320 samples that are all exactly ``-4 - 4j`` takes
+R64 and the real part of P64 to ``2^39``, one more than 40 signed bits
+hold, so they wrap.
+No other input reaches it, and the width is the specification's.
+
+The generic counts of the audited units before and after
+(``syn/area.sh <unit> build/area/<unit>``, default build, macros as black
+boxes, ``synth -flatten -noabc``):
+
+======================= ================= ============== ======
+Unit                    Cells             Flops          Macros
+======================= ================= ============== ======
+``fmg_correlator``      76,102 to 55,164  6,637 to 3,855 12, 18
+``fmg_correlator_norm`` 8,557 to 4,951    469 to 274     0
+``fmg_cfo``             18,178 to 15,946  2,561 to 2,144 10
+``fmg_cordic``          12,086 to 11,622  1,132 to 1,097 0
+``fmg_stream_sched``    20,971 to 20,864  8,962 to 8,908 12
+``fmg_history``         49,811            8,119          40
+``fmg_ingress``         1,505             356            2
+======================= ================= ============== ======
+
+The correlator misses the 45,000 cells it was aimed at. Most of what is
+left is arithmetic that every sample needs: twelve signed 16 x 17
+multiplies (about 24,000 cells in this mapping), six power trees, two
+norms of about 5,000 cells each and the three 18-bit compare multiplies.
+The count maps a signed multiply as a plain array, and a Baugh-Wooley
+version written out in rows would count about 3,600 cells less. We did
+not do that, because the layout flow maps a ``*`` to a Booth multiplier,
+which is smaller still, and it cannot do so with the rows. Run with
+``synth -flatten -noabc -booth`` instead, the same script counts the
+correlator at 62,435 cells before and 49,686 after. The squarer trees are
+smaller than ``a * a`` in both mappings.
+
+The delay RAM is six 32 x 46 register-file macros (102 um^2 each, 612
+um^2) in place of about 1,900 flops with enables, which in the standard
+cells of the PDK come to about the same area. With the 2 um placement halo
+of each macro it is larger, so the count of generic cells overstates
+what it saves.
+
+Every change above keeps each output bit as it was. We checked that with
+the correlator and front unit tests, the top-level tests of the detection
+path (``single_smoke``, ``prefixes``, ``rates``, ``sui3``, ``noise_only``,
+``cfo_wrap``, ``levels``, ``level_sweep``, ``restart`` and ``aligned32``)
+and, by a testbench that is not kept, by running the old and the new
+correlator, CFO unit and CORDIC side by side on random and full-scale
+inputs (1.8 million correlator results, 50,000 CFO jobs and 3 million
+CORDIC angles) with no difference.
 
 We looked at what limits the residual offset on the model's own target
 frames (about 10,000 each of SUI-3 and mobile SUI-3 at 10 dB). The first

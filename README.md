@@ -148,12 +148,14 @@ A generic yosys count (default build, macros as black boxes, `synth -flatten
 | `fmg_fine_timing` | 421,194 | 30,465 | NCO sine tables, far window (304 x 34 bits), 232-lag accumulators | the NCO lanes read each 8-kbit table half once (about 40% less table logic) and the far accumulators are 24 bits. The far window and accumulators are read in parallel every cycle, so they stay in flops |
 | `fmg_chan_est` | 141,736 | 12,565 | per-stream and queue arrays | none. Each array is under the 4,096 bits at which a macro pays |
 | `fmg_regs` | 120,851 | 16,546 | per-stream registers, counters | none. The per-stream registers drive every stream's configuration in parallel, and the counters stay in flops (`doc/design.rst`, "Register file") |
-| `fmg_correlator` | 76,102 | 6,637 | RAM use, arrays | none found worth changing |
+| `fmg_correlator` | 76,102 to 55,164 | 6,637 to 3,855 | carried sums and tags, products, squares, widths | three-multiply conjugate products, squarer trees, a delay RAM for the sums, index and state, and narrower norm shifts (Design notes, "Correlator and CFO") |
 
 `fmg_out_buf`'s pending FRAME headers (4,928 bits) stay in flops because
 every slot compares its release cycle and epoch each cycle. Synthesis now
 runs with `SYNTH_MEMORY_MAX_BITS` at 8,192, the size of a sine table half.
-Widths were not audited against the specification's bounds in full.
+The widths of the correlator, scheduler, history, ingress, CFO unit and
+CORDIC were audited against the specification's bounds, with their counts
+before and after in the design notes. The other units' widths were not.
 
 ## Known issues
 
@@ -265,6 +267,11 @@ test: the failing tests stay in the suite.
   (`first_sample_far` stream 1 frame 0: `F` at -50 against a first path
   at sample 6). The FRAME then reports the time of sample 0 with `lost`,
   as the specification states, and block and model agree.
+- The correlator's 40-bit sums, the width the specification gives them,
+  wrap for one input only. At a 1/4 prefix, a run of 320 samples that are
+  all exactly -4 - 4j takes R64 and the real part of P64 to 2^39, R64 then
+  reads as negative, and the stream detects nothing there. No test drives
+  it.
 - Mutant m06 (a term of the pilot tracker's `busy`) is waived without a
   proof. m40 in the same expression is proved equivalent
   (`formal/pilot_busy`), and that harness could settle m06 too.
