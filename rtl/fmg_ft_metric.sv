@@ -41,11 +41,17 @@ module fmg_ft_metric
   localparam int unsigned B_SUM_W = PSEUDO_W + 1;
   localparam int unsigned CROSS_A_W = PROD_A_W + 1;
   localparam int unsigned CROSS_B_W = PROD_B_W + 1;
+  localparam int unsigned ENERGY_A_W = PROD_A_W;
+  localparam int unsigned ENERGY_B_W = PROD_B_W;
+  localparam int unsigned SQUARE_IN_W = (PSEUDO_W > MANT_W) ? PSEUDO_W : MANT_W;
   localparam int unsigned ACC_HI_W = ACC_W - ACC_LO_W;
-  localparam int unsigned HIGH_W = DELTA_W - ACC_LO_W;
+  // A cycle's change of a sum is at most 4 (2^31 + 2^35) < 2^38, so the tree
+  // is 39 bits wide rather than the package's 40
+  localparam int unsigned TREE_W = 39;
+  localparam int unsigned HIGH_W = TREE_W - ACC_LO_W;
   localparam int unsigned SHIFT_W = 6;
   localparam int unsigned SQUARE_W = 2 * MANT_W;
-  localparam int unsigned RATIO_W = SQUARE_W + 1;
+  localparam int unsigned RATIO_W = SQUARE_W;
   localparam int unsigned THRESHOLD_W = MANT_W + THR_W;
 
   typedef enum logic [2:0] {
@@ -121,13 +127,11 @@ module fmg_ft_metric
   logic signed   [  CROSS_A_W-1:0]                              a_k1_q1         [BUF_LANES];
   logic signed   [  CROSS_A_W-1:0]                              a_k2_q1         [BUF_LANES];
   logic signed   [  CROSS_A_W-1:0]                              a_k3_q1         [BUF_LANES];
-  logic signed   [   PROD_A_W-1:0]                              a_re2_q1        [BUF_LANES];
-  logic signed   [   PROD_A_W-1:0]                              a_im2_q1        [BUF_LANES];
+  logic          [ ENERGY_A_W-1:0]                              a_energy_q1     [BUF_LANES];
   logic signed   [  CROSS_B_W-1:0]                              b_k1_q1         [BUF_LANES];
   logic signed   [  CROSS_B_W-1:0]                              b_k2_q1         [BUF_LANES];
   logic signed   [  CROSS_B_W-1:0]                              b_k3_q1         [BUF_LANES];
-  logic signed   [   PROD_B_W-1:0]                              b_re2_q1        [BUF_LANES];
-  logic signed   [   PROD_B_W-1:0]                              b_im2_q1        [BUF_LANES];
+  logic          [ ENERGY_B_W-1:0]                              b_energy_q1     [BUF_LANES];
 
   // Tree sums, indexed re, im, energy, low half a stage ahead of the high
   tag_t                                                         tag_q2;
@@ -177,9 +181,8 @@ module fmg_ft_metric
   logic signed   [     MANT_W-1:0]                              im_q10;
   logic signed   [     MANT_W-1:0]                              energy_q10;
   tag_t                                                         tag_q11;
-  logic          [   SQUARE_W-1:0]                              re2_q11;
-  logic          [   SQUARE_W-1:0]                              im2_q11;
-  logic          [   SQUARE_W-1:0]                              energy2_q11;
+  logic          [    RATIO_W-1:0]                              numerator_q11;
+  logic          [    RATIO_W-1:0]                              denominator_q11;
   tag_t                                                         tag_q12;
   logic          [    RATIO_W-1:0]                              numerator_q12;
   logic          [    RATIO_W-1:0]                              denominator_q12;
@@ -205,6 +208,12 @@ module fmg_ft_metric
   logic          [   SQUARE_W-1:0]                              merge_odd_q;
   best_t                                                        peak_q;
   logic          [THRESHOLD_W-1:0]                              threshold_q;
+  logic          [     MANT_W-1:0]                              cross_left;
+  logic          [     MANT_W-1:0]                              cross_right;
+  logic          [     MANT_W-1:0]                              swap_left;
+  logic          [     MANT_W-1:0]                              swap_right;
+  logic          [   SQUARE_W-1:0]                              cross_product;
+  logic          [   SQUARE_W-1:0]                              swap_product;
 
   logic                                                         slide_sample;
   logic                                                         slide_last;
@@ -472,37 +481,68 @@ module fmg_ft_metric
     end
   end
 
+  // Sum of two squares from folded partial products, because synthesis
+  // builds v * v as a full multiplier. A negative v is squared as its
+  // complement x = ~v plus 2x + 1, so no negation is needed, and a cross term
+  // x_i x_j (i < j) enters once at weight 2^(i+j+1).
+  function automatic logic [2*SQUARE_IN_W-1:0] square_sum(logic signed [SQUARE_IN_W-1:0] first,
+                                                          logic signed [SQUARE_IN_W-1:0] second);
+    logic [1:0][SQUARE_IN_W-1:0] operands;
+    logic [2*SQUARE_IN_W-1:0] total;
+    operands = {second, first};
+    total = '0;
+    for (int index = 0; index < 2; index++) begin
+      logic sign;
+      logic [SQUARE_IN_W-2:0] magnitude;
+      sign = operands[index][SQUARE_IN_W-1];
+      magnitude = operands[index][SQUARE_IN_W-2:0] ^ {(SQUARE_IN_W - 1) {sign}};
+      total = total + (2 * SQUARE_IN_W)'(sign) +
+          ((2 * SQUARE_IN_W)'(magnitude & {(SQUARE_IN_W - 1) {sign}}) << 1);
+      for (int row = 0; row < SQUARE_IN_W - 1; row++) begin
+        logic [2*SQUARE_IN_W-1:0] partial;
+        partial = '0;
+        partial[2*row] = magnitude[row];
+        for (int column = row + 1; column < SQUARE_IN_W - 1; column++) begin
+          partial[row+column+1] = magnitude[row] & magnitude[column];
+        end
+        total = total + partial;
+      end
+    end
+    return total;
+  endfunction
+
   // Three multiplies a complex product. With x = a + jb and its lag
   // y = c + jd, k1 = c (a + b), k2 = a (c + d) and k3 = b (c - d) give
-  // re = k1 - k3 and im = k1 - k2 exactly.
+  // re = k1 - k3 and im = k1 - k2 exactly. The energy a^2 + b^2 is one
+  // folded sum of squares.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag_q1   <= '0;
-      slide_q1 <= 1'b0;
-      a_k1_q1  <= '{default: '0};
-      a_k2_q1  <= '{default: '0};
-      a_k3_q1  <= '{default: '0};
-      a_re2_q1 <= '{default: '0};
-      a_im2_q1 <= '{default: '0};
-      b_k1_q1  <= '{default: '0};
-      b_k2_q1  <= '{default: '0};
-      b_k3_q1  <= '{default: '0};
-      b_re2_q1 <= '{default: '0};
-      b_im2_q1 <= '{default: '0};
+      tag_q1      <= '0;
+      slide_q1    <= 1'b0;
+      a_k1_q1     <= '{default: '0};
+      a_k2_q1     <= '{default: '0};
+      a_k3_q1     <= '{default: '0};
+      a_energy_q1 <= '{default: '0};
+      b_k1_q1     <= '{default: '0};
+      b_k2_q1     <= '{default: '0};
+      b_k3_q1     <= '{default: '0};
+      b_energy_q1 <= '{default: '0};
     end else begin
       tag_q1   <= tag_q0;
       slide_q1 <= slide_q0;
       for (int lane = 0; lane < BUF_LANES; lane++) begin
-        a_k1_q1[lane]  <= a_lag_q0[lane].re * a_sum_q0[lane];
-        a_k2_q1[lane]  <= a_q0[lane].re * a_lag_sum_q0[lane];
-        a_k3_q1[lane]  <= a_q0[lane].im * a_lag_diff_q0[lane];
-        a_re2_q1[lane] <= a_q0[lane].re * a_q0[lane].re;
-        a_im2_q1[lane] <= a_q0[lane].im * a_q0[lane].im;
-        b_k1_q1[lane]  <= b_lag_q0[lane].re * b_sum_q0[lane];
-        b_k2_q1[lane]  <= b_q0[lane].re * b_lag_sum_q0[lane];
-        b_k3_q1[lane]  <= b_q0[lane].im * b_lag_diff_q0[lane];
-        b_re2_q1[lane] <= b_q0[lane].re * b_q0[lane].re;
-        b_im2_q1[lane] <= b_q0[lane].im * b_q0[lane].im;
+        a_k1_q1[lane] <= a_lag_q0[lane].re * a_sum_q0[lane];
+        a_k2_q1[lane] <= a_q0[lane].re * a_lag_sum_q0[lane];
+        a_k3_q1[lane] <= a_q0[lane].im * a_lag_diff_q0[lane];
+        a_energy_q1[lane] <= ENERGY_A_W'(square_sum(
+            SQUARE_IN_W'(a_q0[lane].re), SQUARE_IN_W'(a_q0[lane].im)
+        ));
+        b_k1_q1[lane] <= b_lag_q0[lane].re * b_sum_q0[lane];
+        b_k2_q1[lane] <= b_q0[lane].re * b_lag_sum_q0[lane];
+        b_k3_q1[lane] <= b_q0[lane].im * b_lag_diff_q0[lane];
+        b_energy_q1[lane] <= ENERGY_B_W'(square_sum(
+            SQUARE_IN_W'(b_q0[lane].re), SQUARE_IN_W'(b_q0[lane].im)
+        ));
       end
     end
   end
@@ -522,7 +562,7 @@ module fmg_ft_metric
     return HIGH_W'(product >>> ACC_LO_W);
   endfunction
 
-  // The 40-bit tree adds are cut at the accumulator's carry point. Each stage
+  // The 39-bit tree adds are cut at the accumulator's carry point. Each stage
   // adds the low halves of its own level and the high halves of the level
   // before, so the tree keeps its latency and the high half of the last level
   // lands beside the accumulator's low add.
@@ -547,7 +587,7 @@ module fmg_ft_metric
       low_q5    <= '0;
       high_q5   <= '0;
     end else begin
-      // Terms
+      // Terms, where an energy needs no add and its second high half is zero
       tag_q2   <= tag_q1;
       slide_q2 <= slide_q1;
       for (int lane = 0; lane < BUF_LANES; lane++) begin
@@ -557,32 +597,24 @@ module fmg_ft_metric
         a_low_q2[lane][1] <= add_low(
             a_k1_q1[lane][ACC_LO_W-1:0], a_k2_q1[lane][ACC_LO_W-1:0], 1'b1
         );
-        a_low_q2[lane][2] <= add_low(
-            a_re2_q1[lane][ACC_LO_W-1:0], a_im2_q1[lane][ACC_LO_W-1:0], 1'b0
-        );
+        a_low_q2[lane][2] <= '{carry: 1'b0, low: a_energy_q1[lane][ACC_LO_W-1:0]};
         b_low_q2[lane][0] <= add_low(
             b_k1_q1[lane][ACC_LO_W-1:0], b_k3_q1[lane][ACC_LO_W-1:0], 1'b1
         );
         b_low_q2[lane][1] <= add_low(
             b_k1_q1[lane][ACC_LO_W-1:0], b_k2_q1[lane][ACC_LO_W-1:0], 1'b1
         );
-        b_low_q2[lane][2] <= add_low(
-            b_re2_q1[lane][ACC_LO_W-1:0], b_im2_q1[lane][ACC_LO_W-1:0], 1'b0
-        );
+        b_low_q2[lane][2] <= '{carry: 1'b0, low: b_energy_q1[lane][ACC_LO_W-1:0]};
         a_high_q2[lane][0] <= {
           product_high(CROSS_B_W'(a_k1_q1[lane])), product_high(CROSS_B_W'(a_k3_q1[lane]))
         };
         a_high_q2[lane][1] <= {
           product_high(CROSS_B_W'(a_k1_q1[lane])), product_high(CROSS_B_W'(a_k2_q1[lane]))
         };
-        a_high_q2[lane][2] <= {
-          product_high(CROSS_B_W'(a_re2_q1[lane])), product_high(CROSS_B_W'(a_im2_q1[lane]))
-        };
+        a_high_q2[lane][2] <= {product_high(CROSS_B_W'(a_energy_q1[lane])), HIGH_W'(0)};
         b_high_q2[lane][0] <= {product_high(b_k1_q1[lane]), product_high(b_k3_q1[lane])};
         b_high_q2[lane][1] <= {product_high(b_k1_q1[lane]), product_high(b_k2_q1[lane])};
-        b_high_q2[lane][2] <= {
-          product_high(CROSS_B_W'(b_re2_q1[lane])), product_high(CROSS_B_W'(b_im2_q1[lane]))
-        };
+        b_high_q2[lane][2] <= {product_high(CROSS_B_W'(b_energy_q1[lane])), HIGH_W'(0)};
       end
 
       // Clean plus pseudo copy
@@ -687,9 +719,8 @@ module fmg_ft_metric
       im_q10          <= '0;
       energy_q10      <= '0;
       tag_q11         <= '0;
-      re2_q11         <= '0;
-      im2_q11         <= '0;
-      energy2_q11     <= '0;
+      numerator_q11   <= '0;
+      denominator_q11 <= '0;
       tag_q12         <= '0;
       numerator_q12   <= '0;
       denominator_q12 <= '0;
@@ -730,13 +761,13 @@ module fmg_ft_metric
       energy_q10      <= MANT_W'(energy_q9 >>> shift_q9);
 
       tag_q11         <= tag_q10;
-      re2_q11         <= re_q10 * re_q10;
-      im2_q11         <= im_q10 * im_q10;
-      energy2_q11     <= energy_q10 * energy_q10;
+      numerator_q11   <= square_sum(SQUARE_IN_W'(re_q10), SQUARE_IN_W'(im_q10));
+      denominator_q11 <= square_sum(SQUARE_IN_W'(energy_q10), '0);
 
+      // Held a stage, so the compare keeps its latency
       tag_q12         <= tag_q11;
-      numerator_q12   <= RATIO_W'(re2_q11) + RATIO_W'(im2_q11);
-      denominator_q12 <= RATIO_W'(energy2_q11);
+      numerator_q12   <= numerator_q11;
+      denominator_q12 <= denominator_q11;
 
       tag_q13         <= tag_q12;
       numerator_q13   <= numerator_q12;
@@ -748,6 +779,26 @@ module fmg_ft_metric
       numerator_q14   <= MANT_W'(numerator_q13 >> shift_q13);
       denominator_q14 <= MANT_W'(denominator_q13 >> shift_q13);
     end
+  end
+
+  // One pair of multipliers serves the tracking, then the even and odd merge,
+  // then the threshold, because the pipeline is empty by the merge
+  always_comb begin
+    cross_left  = numerator_q14;
+    cross_right = best_q[tag_q14.pos[0]].denominator;
+    swap_left   = best_q[tag_q14.pos[0]].numerator;
+    swap_right  = denominator_q14;
+    if (state_q == METRIC_MERGE) begin
+      cross_left  = best_q[0].numerator;
+      cross_right = best_q[1].denominator;
+      swap_left   = best_q[1].numerator;
+      swap_right  = best_q[0].denominator;
+    end else if (state_q == METRIC_THRESHOLD) begin
+      cross_left  = MANT_W'(thr128);
+      cross_right = peak_q.denominator;
+    end
+    cross_product = cross_left * cross_right;
+    swap_product  = swap_left * swap_right;
   end
 
   // Peak tracking by cross-multiplication
@@ -767,8 +818,8 @@ module fmg_ft_metric
       tag_q15         <= tag_q14;
       numerator_q15   <= numerator_q14;
       denominator_q15 <= denominator_q14;
-      candidate_q15   <= numerator_q14 * best_q[tag_q14.pos[0]].denominator;
-      best_q15        <= best_q[tag_q14.pos[0]].numerator * denominator_q14;
+      candidate_q15   <= cross_product;
+      best_q15        <= swap_product;
 
       if (state_q == METRIC_IDLE && start) begin
         best_q <= '0;
@@ -782,8 +833,8 @@ module fmg_ft_metric
       end
 
       if (state_q == METRIC_MERGE) begin
-        merge_even_q <= best_q[0].numerator * best_q[1].denominator;
-        merge_odd_q  <= best_q[1].numerator * best_q[0].denominator;
+        merge_even_q <= cross_product;
+        merge_odd_q  <= swap_product;
       end
 
       // Ties go to the earlier position
@@ -802,7 +853,7 @@ module fmg_ft_metric
       end
 
       if (state_q == METRIC_THRESHOLD) begin
-        threshold_q <= thr128 * peak_q.denominator;
+        threshold_q <= THRESHOLD_W'(cross_product);
       end
     end
   end
