@@ -49,6 +49,8 @@ module fmg_ft_metric
   // is 39 bits wide rather than the package's 40
   localparam int unsigned TREE_W = 39;
   localparam int unsigned HIGH_W = TREE_W - ACC_LO_W;
+  localparam int unsigned TERMS = 2 * 2 * BUF_LANES;
+  localparam int unsigned LOW_SUM_W = ACC_LO_W + $clog2(TERMS + 1);
   localparam int unsigned SHIFT_W = 6;
   localparam int unsigned SQUARE_W = 2 * MANT_W;
   localparam int unsigned RATIO_W = SQUARE_W;
@@ -74,12 +76,6 @@ module fmg_ft_metric
     logic [POS_W-1:0] pos;
   } tag_t;
 
-  // Low half of a tree sum with its carry out
-  typedef struct packed {
-    logic                carry;
-    logic [ACC_LO_W-1:0] low;
-  } low_t;
-
   typedef struct packed {
     logic              valid;
     logic [POS_W-1:0]  pos;
@@ -87,150 +83,137 @@ module fmg_ft_metric
     logic [MANT_W-1:0] denominator;
   } best_t;
 
-  metric_state_e                                                state_q;
-  logic          [            5:0]                              count_q;
-  logic          [     WORD_W-1:0]                              word_q;
-  logic          [            1:0]                              phase_q;
-  logic                                                         prefetch_q;
-  logic          [      POS_W-1:0]                              pos_q;
-  logic                                                         init_issue_q;
-  logic                                                         init_first_q;
-  logic                                                         first_issue_q;
+  metric_state_e                                                 state_q;
+  logic          [            5:0]                               count_q;
+  logic          [     WORD_W-1:0]                               word_q;
+  logic          [            1:0]                               phase_q;
+  logic                                                          prefetch_q;
+  logic          [      POS_W-1:0]                               pos_q;
+  logic                                                          init_issue_q;
+  logic                                                          init_first_q;
+  logic                                                          first_issue_q;
 
   // Slide word registers, [copy][lane unit]
-  cplx16_t       [            1:0][         1:0][BUF_LANES-1:0] clean_next_q;
-  cplx16_t       [            1:0][         1:0][BUF_LANES-1:0] clean_now_q;
-  cplx_pseudo_t  [            1:0][         1:0][BUF_LANES-1:0] pseudo_next_q;
-  cplx_pseudo_t  [            1:0][         1:0][BUF_LANES-1:0] pseudo_now_q;
-  logic          [            1:0]                              fetch_q;
+  cplx16_t       [            1:0][          1:0][BUF_LANES-1:0] clean_now_q;
+  cplx_pseudo_t  [            1:0][          1:0][BUF_LANES-1:0] pseudo_now_q;
 
   // Product lanes
-  tag_t                                                         tag_q0;
-  logic                                                         slide_q0;
-  cplx16_t       [  BUF_LANES-1:0]                              lane_a;
-  cplx16_t       [  BUF_LANES-1:0]                              lane_a_lag;
-  cplx_pseudo_t  [  BUF_LANES-1:0]                              lane_b;
-  cplx_pseudo_t  [  BUF_LANES-1:0]                              lane_b_lag;
-  cplx16_t       [  BUF_LANES-1:0]                              a_q0;
-  cplx16_t       [  BUF_LANES-1:0]                              a_lag_q0;
-  logic signed   [    A_SUM_W-1:0]                              a_sum_q0        [BUF_LANES];
-  logic signed   [    A_SUM_W-1:0]                              a_lag_sum_q0    [BUF_LANES];
-  logic signed   [    A_SUM_W-1:0]                              a_lag_diff_q0   [BUF_LANES];
-  cplx_pseudo_t  [  BUF_LANES-1:0]                              b_q0;
-  cplx_pseudo_t  [  BUF_LANES-1:0]                              b_lag_q0;
-  logic signed   [    B_SUM_W-1:0]                              b_sum_q0        [BUF_LANES];
-  logic signed   [    B_SUM_W-1:0]                              b_lag_sum_q0    [BUF_LANES];
-  logic signed   [    B_SUM_W-1:0]                              b_lag_diff_q0   [BUF_LANES];
+  tag_t                                                          tag_q0;
+  logic                                                          slide_q0;
+  cplx16_t       [  BUF_LANES-1:0]                               lane_a;
+  cplx16_t       [  BUF_LANES-1:0]                               lane_a_lag;
+  cplx_pseudo_t  [  BUF_LANES-1:0]                               lane_b;
+  cplx_pseudo_t  [  BUF_LANES-1:0]                               lane_b_lag;
+  cplx16_t       [  BUF_LANES-1:0]                               a_q0;
+  cplx16_t       [  BUF_LANES-1:0]                               a_lag_q0;
+  logic signed   [    A_SUM_W-1:0]                               a_sum_q0        [BUF_LANES];
+  logic signed   [    A_SUM_W-1:0]                               a_lag_sum_q0    [BUF_LANES];
+  logic signed   [    A_SUM_W-1:0]                               a_lag_diff_q0   [BUF_LANES];
+  cplx_pseudo_t  [  BUF_LANES-1:0]                               b_q0;
+  cplx_pseudo_t  [  BUF_LANES-1:0]                               b_lag_q0;
+  logic signed   [    B_SUM_W-1:0]                               b_sum_q0        [BUF_LANES];
+  logic signed   [    B_SUM_W-1:0]                               b_lag_sum_q0    [BUF_LANES];
+  logic signed   [    B_SUM_W-1:0]                               b_lag_diff_q0   [BUF_LANES];
 
-  tag_t                                                         tag_q1;
-  logic                                                         slide_q1;
-  logic signed   [  CROSS_A_W-1:0]                              a_k1_q1         [BUF_LANES];
-  logic signed   [  CROSS_A_W-1:0]                              a_k2_q1         [BUF_LANES];
-  logic signed   [  CROSS_A_W-1:0]                              a_k3_q1         [BUF_LANES];
-  logic          [ ENERGY_A_W-1:0]                              a_energy_q1     [BUF_LANES];
-  logic signed   [  CROSS_B_W-1:0]                              b_k1_q1         [BUF_LANES];
-  logic signed   [  CROSS_B_W-1:0]                              b_k2_q1         [BUF_LANES];
-  logic signed   [  CROSS_B_W-1:0]                              b_k3_q1         [BUF_LANES];
-  logic          [ ENERGY_B_W-1:0]                              b_energy_q1     [BUF_LANES];
+  tag_t                                                          tag_q1;
+  logic                                                          slide_q1;
+  logic signed   [  CROSS_A_W-1:0]                               a_k1_q1         [BUF_LANES];
+  logic signed   [  CROSS_A_W-1:0]                               a_k2_q1         [BUF_LANES];
+  logic signed   [  CROSS_A_W-1:0]                               a_k3_q1         [BUF_LANES];
+  logic          [ ENERGY_A_W-1:0]                               a_energy_q1     [BUF_LANES];
+  logic signed   [  CROSS_B_W-1:0]                               b_k1_q1         [BUF_LANES];
+  logic signed   [  CROSS_B_W-1:0]                               b_k2_q1         [BUF_LANES];
+  logic signed   [  CROSS_B_W-1:0]                               b_k3_q1         [BUF_LANES];
+  logic          [ ENERGY_B_W-1:0]                               b_energy_q1     [BUF_LANES];
 
-  // Tree sums, indexed re, im, energy, low half a stage ahead of the high
-  tag_t                                                         tag_q2;
-  logic                                                         slide_q2;
-  low_t          [            2:0]                              a_low_q2        [BUF_LANES];
-  low_t          [            2:0]                              b_low_q2        [BUF_LANES];
-  logic          [            2:0][         1:0][   HIGH_W-1:0] a_high_q2       [BUF_LANES];
-  logic          [            2:0][         1:0][   HIGH_W-1:0] b_high_q2       [BUF_LANES];
-
-  tag_t                                                         tag_q3;
-  logic                                                         slide_q3;
-  low_t          [            2:0]                              low_q3          [BUF_LANES];
-  logic          [            2:0][  HIGH_W-1:0]                a_high_q3       [BUF_LANES];
-  logic          [            2:0][  HIGH_W-1:0]                b_high_q3       [BUF_LANES];
-
-  tag_t                                                         tag_q4;
-  logic                                                         slide_q4;
-  low_t          [            1:0][         2:0]                low_q4;
-  logic          [            2:0][  HIGH_W-1:0]                high_q4         [BUF_LANES];
-
-  tag_t                                                         tag_q5;
-  low_t          [            2:0]                              low_q5;
-  logic          [            1:0][         2:0][   HIGH_W-1:0] high_q5;
+  // Tree sums, indexed re, im, energy
+  logic          [            2:0][    TERMS-1:0][   TREE_W-1:0] terms;
+  logic          [            2:0][          3:0]                ones;
+  tag_t                                                          tag_q2;
+  logic          [            2:0][LOW_SUM_W-1:0]                low_q2;
+  logic          [            2:0][   HIGH_W-1:0]                high_q2;
+  tag_t                                                          tag_q3;
+  logic          [            2:0][   TREE_W-1:0]                delta_q3;
+  tag_t                                                          tag_q4;
+  logic          [            2:0][   TREE_W-1:0]                delta_q4;
+  tag_t                                                          tag_q5;
+  logic          [            2:0][   TREE_W-1:0]                delta_q5;
 
   // Split accumulator
-  tag_t                                                         tag_q6;
-  logic          [            2:0][ACC_LO_W-1:0]                low_q6;
-  logic          [            2:0]                              carry_q6;
-  logic          [            2:0][ACC_HI_W-1:0]                high_delta_q6;
-  tag_t                                                         tag_q7;
-  logic          [            2:0][ACC_LO_W-1:0]                low_q7;
-  logic          [            2:0][ACC_HI_W-1:0]                high_q7;
+  tag_t                                                          tag_q6;
+  logic          [            2:0][ ACC_LO_W-1:0]                low_q6;
+  logic          [            2:0]                               carry_q6;
+  logic          [            2:0][ ACC_HI_W-1:0]                high_delta_q6;
+  tag_t                                                          tag_q7;
+  logic          [            2:0][ ACC_LO_W-1:0]                low_q7;
+  logic          [            2:0][ ACC_HI_W-1:0]                high_q7;
 
   // Normalization
-  tag_t                                                         tag_q8;
-  logic signed   [      ACC_W-1:0]                              re_q8;
-  logic signed   [      ACC_W-1:0]                              im_q8;
-  logic signed   [      ACC_W-1:0]                              energy_q8;
-  logic          [      ACC_W-1:0]                              magnitude_q8;
-  tag_t                                                         tag_q9;
-  logic signed   [      ACC_W-1:0]                              re_q9;
-  logic signed   [      ACC_W-1:0]                              im_q9;
-  logic signed   [      ACC_W-1:0]                              energy_q9;
-  logic          [    SHIFT_W-1:0]                              shift_q9;
-  tag_t                                                         tag_q10;
-  logic signed   [     MANT_W-1:0]                              re_q10;
-  logic signed   [     MANT_W-1:0]                              im_q10;
-  logic signed   [     MANT_W-1:0]                              energy_q10;
-  tag_t                                                         tag_q11;
-  logic          [    RATIO_W-1:0]                              numerator_q11;
-  logic          [    RATIO_W-1:0]                              denominator_q11;
-  tag_t                                                         tag_q12;
-  logic          [    RATIO_W-1:0]                              numerator_q12;
-  logic          [    RATIO_W-1:0]                              denominator_q12;
-  tag_t                                                         tag_q13;
-  logic          [    RATIO_W-1:0]                              numerator_q13;
-  logic          [    RATIO_W-1:0]                              denominator_q13;
-  logic          [    SHIFT_W-1:0]                              shift_q13;
-  tag_t                                                         tag_q14;
-  logic          [     MANT_W-1:0]                              numerator_q14;
-  logic          [     MANT_W-1:0]                              denominator_q14;
+  tag_t                                                          tag_q8;
+  logic signed   [      ACC_W-1:0]                               re_q8;
+  logic signed   [      ACC_W-1:0]                               im_q8;
+  logic signed   [      ACC_W-1:0]                               energy_q8;
+  logic          [      ACC_W-1:0]                               magnitude_q8;
+  tag_t                                                          tag_q9;
+  logic signed   [      ACC_W-1:0]                               re_q9;
+  logic signed   [      ACC_W-1:0]                               im_q9;
+  logic signed   [      ACC_W-1:0]                               energy_q9;
+  logic          [    SHIFT_W-1:0]                               shift_q9;
+  tag_t                                                          tag_q10;
+  logic signed   [     MANT_W-1:0]                               re_q10;
+  logic signed   [     MANT_W-1:0]                               im_q10;
+  logic signed   [     MANT_W-1:0]                               energy_q10;
+  tag_t                                                          tag_q11;
+  logic          [    RATIO_W-1:0]                               numerator_q11;
+  logic          [    RATIO_W-1:0]                               denominator_q11;
+  tag_t                                                          tag_q12;
+  logic          [    RATIO_W-1:0]                               numerator_q12;
+  logic          [    RATIO_W-1:0]                               denominator_q12;
+  tag_t                                                          tag_q13;
+  logic          [    RATIO_W-1:0]                               numerator_q13;
+  logic          [    RATIO_W-1:0]                               denominator_q13;
+  logic          [    SHIFT_W-1:0]                               shift_q13;
+  tag_t                                                          tag_q14;
+  logic          [     MANT_W-1:0]                               numerator_q14;
+  logic          [     MANT_W-1:0]                               denominator_q14;
 
   // Peak tracking
   // The clear flag has done its work by now
   /* verilator lint_off UNUSEDSIGNAL */
-  tag_t                                                         tag_q15;
+  tag_t                                                          tag_q15;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [     MANT_W-1:0]                              numerator_q15;
-  logic          [     MANT_W-1:0]                              denominator_q15;
-  logic          [   SQUARE_W-1:0]                              candidate_q15;
-  logic          [   SQUARE_W-1:0]                              best_q15;
-  best_t         [            1:0]                              best_q;
-  logic          [   SQUARE_W-1:0]                              merge_even_q;
-  logic          [   SQUARE_W-1:0]                              merge_odd_q;
-  best_t                                                        peak_q;
-  logic          [THRESHOLD_W-1:0]                              threshold_q;
-  logic          [     MANT_W-1:0]                              cross_left;
-  logic          [     MANT_W-1:0]                              cross_right;
-  logic          [     MANT_W-1:0]                              swap_left;
-  logic          [     MANT_W-1:0]                              swap_right;
-  logic          [   SQUARE_W-1:0]                              cross_product;
-  logic          [   SQUARE_W-1:0]                              swap_product;
+  logic          [     MANT_W-1:0]                               numerator_q15;
+  logic          [     MANT_W-1:0]                               denominator_q15;
+  logic          [   SQUARE_W-1:0]                               candidate_q15;
+  logic          [   SQUARE_W-1:0]                               best_q15;
+  best_t         [            1:0]                               best_q;
+  logic          [   SQUARE_W-1:0]                               merge_even_q;
+  logic          [   SQUARE_W-1:0]                               merge_odd_q;
+  best_t                                                         peak_q;
+  logic          [THRESHOLD_W-1:0]                               threshold_q;
+  logic          [     MANT_W-1:0]                               cross_left;
+  logic          [     MANT_W-1:0]                               cross_right;
+  logic          [     MANT_W-1:0]                               swap_left;
+  logic          [     MANT_W-1:0]                               swap_right;
+  logic          [   SQUARE_W-1:0]                               cross_product;
+  logic          [   SQUARE_W-1:0]                               swap_product;
 
-  logic                                                         slide_sample;
-  logic                                                         slide_last;
-  logic          [            1:0]                              slide_lane;
-  logic                                                         init_issue;
+  logic                                                          slide_sample;
+  logic                                                          slide_last;
+  logic          [            1:0]                               slide_lane;
+  logic                                                          init_issue;
 
   // Read addresses, registered one cycle ahead of their use
-  metric_state_e                                                state_d;
-  logic          [     WORD_W-1:0]                              word_d;
-  logic          [            1:0]                              phase_d;
-  logic          [     WORD_W-1:0]                              next_word;
-  logic                                                         read_d;
-  logic          [            1:0][  WORD_W-1:0]                clean_word_d;
-  logic          [            1:0][  WORD_W-1:0]                pseudo_word_d;
-  logic                                                         read_q;
-  logic          [            1:0][  WORD_W-1:0]                clean_word_q;
-  logic          [            1:0][  WORD_W-1:0]                pseudo_word_q;
+  metric_state_e                                                 state_d;
+  logic          [     WORD_W-1:0]                               word_d;
+  logic          [            1:0]                               phase_d;
+  logic          [     WORD_W-1:0]                               next_word;
+  logic                                                          read_d;
+  logic          [            1:0][   WORD_W-1:0]                clean_word_d;
+  logic          [            1:0][   WORD_W-1:0]                pseudo_word_d;
+  logic                                                          read_q;
+  logic          [            1:0][   WORD_W-1:0]                clean_word_q;
+  logic          [            1:0][   WORD_W-1:0]                pseudo_word_q;
 
   // Read sequencing
   assign init_issue   = state_q == METRIC_INIT;
@@ -292,13 +275,13 @@ module fmg_ft_metric
       clean_word_d[1]  = word_d - WORD_W'(96) - WORD_W'(cp_words);
       pseudo_word_d[0] = word_d;
       pseudo_word_d[1] = word_d - WORD_W'(32);
-    end else if (state_d == METRIC_SLIDE && phase_d == 2'd0) begin
+    end else if (state_d == METRIC_SLIDE && phase_d == 2'd2) begin
       read_d           = 1'b1;
       clean_word_d[0]  = next_word - WORD_W'(64) - WORD_W'(cp_words);
       clean_word_d[1]  = next_word - WORD_W'(96) - WORD_W'(cp_words);
       pseudo_word_d[0] = next_word;
       pseudo_word_d[1] = next_word - WORD_W'(32);
-    end else if (state_d == METRIC_SLIDE && phase_d == 2'd1) begin
+    end else if (state_d == METRIC_SLIDE && phase_d == 2'd3) begin
       read_d           = 1'b1;
       clean_word_d[0]  = next_word - WORD_W'(96) - WORD_W'({cp_words, 1'b0});
       clean_word_d[1]  = next_word - WORD_W'(128) - WORD_W'({cp_words, 1'b0});
@@ -348,7 +331,6 @@ module fmg_ft_metric
       init_issue_q  <= 1'b0;
       init_first_q  <= 1'b0;
       first_issue_q <= 1'b0;
-      fetch_q       <= '0;
     end else begin
       state_q       <= state_d;
       word_q        <= word_d;
@@ -356,7 +338,6 @@ module fmg_ft_metric
       init_issue_q  <= init_issue;
       init_first_q  <= first_issue_q;
       first_issue_q <= 1'b0;
-      fetch_q       <= {fetch_q[0], 1'b0};
       unique case (state_q)
         METRIC_IDLE: begin
           if (start) begin
@@ -373,9 +354,6 @@ module fmg_ft_metric
           end
         end
         METRIC_SLIDE: begin
-          if (phase_q == 2'd0) begin
-            fetch_q[0] <= 1'b1;
-          end
           if (!prefetch_q) begin
             pos_q <= pos_q + 1'b1;
           end
@@ -391,27 +369,24 @@ module fmg_ft_metric
     end
   end
 
-  // Slide word registers: lane-0 words land after phase 0, lane-1 words after phase 1
+  // Slide word registers. The entering words are read in phase 2 and the
+  // leaving words in phase 3, and each lands the cycle after its read. Unit 1
+  // takes its phase-0 sample straight from the buffer, so neither set needs a
+  // second register to wait in.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      clean_next_q  <= '0;
-      clean_now_q   <= '0;
-      pseudo_next_q <= '0;
-      pseudo_now_q  <= '0;
+      clean_now_q  <= '0;
+      pseudo_now_q <= '0;
     end else begin
       for (int copy = 0; copy < 2; copy++) begin
-        if (fetch_q[0]) begin
-          clean_next_q[copy][0]  <= clean_data[copy];
-          pseudo_next_q[copy][0] <= pseudo_data[copy];
+        if (state_q == METRIC_SLIDE && phase_q == 2'd3) begin
+          clean_now_q[copy][0]  <= clean_data[copy];
+          pseudo_now_q[copy][0] <= pseudo_data[copy];
         end
-        if (fetch_q[1]) begin
-          clean_next_q[copy][1]  <= clean_data[copy];
-          pseudo_next_q[copy][1] <= pseudo_data[copy];
+        if (slide_sample && phase_q == 2'd0) begin
+          clean_now_q[copy][1]  <= clean_data[copy];
+          pseudo_now_q[copy][1] <= pseudo_data[copy];
         end
-      end
-      if (state_q == METRIC_SLIDE && phase_q == 2'd3) begin
-        clean_now_q  <= clean_next_q;
-        pseudo_now_q <= pseudo_next_q;
       end
     end
   end
@@ -433,6 +408,12 @@ module fmg_ft_metric
         lane_a_lag[unit] = clean_now_q[1][unit][slide_lane];
         lane_b[unit]     = pseudo_now_q[0][unit][slide_lane];
         lane_b_lag[unit] = pseudo_now_q[1][unit][slide_lane];
+      end
+      if (phase_q == 2'd0) begin
+        lane_a[1]     = clean_data[0][0];
+        lane_a_lag[1] = clean_data[1][0];
+        lane_b[1]     = pseudo_data[0][0];
+        lane_b_lag[1] = pseudo_data[1][0];
       end
     end
   end
@@ -547,111 +528,77 @@ module fmg_ft_metric
     end
   end
 
-  // Split adders for the tree
-  function automatic low_t add_low(logic [ACC_LO_W-1:0] left, logic [ACC_LO_W-1:0] right,
-                                   logic subtract);
-    return low_t'({1'b0, left} + {1'b0, subtract ? ~right : right} + (ACC_LO_W + 1)'(subtract));
-  endfunction
+  // Tree terms. Each lane and copy negates exactly one of its two products
+  // (k3 or k2 while adding, k1 for the leaving unit 1 while sliding), so re and
+  // im always carry eight ones. Lanes 2 and 3 hold zeros while sliding.
+  always_comb begin
+    for (int lane = 0; lane < BUF_LANES; lane++) begin
+      logic leaving;
+      logic signed [1:0][TREE_W-1:0] k1;
+      logic signed [1:0][TREE_W-1:0] k2;
+      logic signed [1:0][TREE_W-1:0] k3;
+      logic signed [1:0][TREE_W-1:0] energy;
+      leaving = slide_q1 && lane == 1;
+      k1      = {TREE_W'(b_k1_q1[lane]), TREE_W'(a_k1_q1[lane])};
+      k2      = {TREE_W'(b_k2_q1[lane]), TREE_W'(a_k2_q1[lane])};
+      k3      = {TREE_W'(b_k3_q1[lane]), TREE_W'(a_k3_q1[lane])};
+      energy  = {TREE_W'(b_energy_q1[lane]), TREE_W'(a_energy_q1[lane])};
+      for (int copy = 0; copy < 2; copy++) begin
+        int term;
+        term = 4 * lane + 2 * copy;
+        terms[0][term] = k1[copy] ^ {TREE_W{leaving}};
+        terms[0][term+1] = k3[copy] ^ {TREE_W{!leaving}};
+        terms[1][term] = k1[copy] ^ {TREE_W{leaving}};
+        terms[1][term+1] = k2[copy] ^ {TREE_W{!leaving}};
+        terms[2][term] = energy[copy] ^ {TREE_W{leaving}};
+        terms[2][term+1] = '0;
+      end
+    end
+    ones[0] = 4'd8;
+    ones[1] = 4'd8;
+    ones[2] = slide_q1 ? 4'd2 : 4'd0;
+  end
 
-  function automatic logic [HIGH_W-1:0] add_high(logic [HIGH_W-1:0] left, logic [HIGH_W-1:0] right,
-                                                 logic carry, logic subtract);
-    return left + (subtract ? ~right : right) + HIGH_W'(carry);
-  endfunction
-
-  function automatic logic [HIGH_W-1:0] product_high(logic signed [CROSS_B_W-1:0] product);
-    return HIGH_W'(product >>> ACC_LO_W);
-  endfunction
-
-  // The 39-bit tree adds are cut at the accumulator's carry point. Each stage
-  // adds the low halves of its own level and the high halves of the level
-  // before, so the tree keeps its latency and the high half of the last level
-  // lands beside the accumulator's low add.
+  // Each sum of terms is one carry-save sum, cut at the accumulator's carry
+  // point. The low sum keeps its carries for the high half in the next stage.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag_q2    <= '0;
-      slide_q2  <= 1'b0;
-      a_low_q2  <= '{default: '0};
-      b_low_q2  <= '{default: '0};
-      a_high_q2 <= '{default: '0};
-      b_high_q2 <= '{default: '0};
-      tag_q3    <= '0;
-      slide_q3  <= 1'b0;
-      low_q3    <= '{default: '0};
-      a_high_q3 <= '{default: '0};
-      b_high_q3 <= '{default: '0};
-      tag_q4    <= '0;
-      slide_q4  <= 1'b0;
-      low_q4    <= '0;
-      high_q4   <= '{default: '0};
-      tag_q5    <= '0;
-      low_q5    <= '0;
-      high_q5   <= '0;
+      tag_q2   <= '0;
+      low_q2   <= '0;
+      high_q2  <= '0;
+      tag_q3   <= '0;
+      delta_q3 <= '0;
+      tag_q4   <= '0;
+      delta_q4 <= '0;
+      tag_q5   <= '0;
+      delta_q5 <= '0;
     end else begin
-      // Terms, where an energy needs no add and its second high half is zero
-      tag_q2   <= tag_q1;
-      slide_q2 <= slide_q1;
-      for (int lane = 0; lane < BUF_LANES; lane++) begin
-        a_low_q2[lane][0] <= add_low(
-            a_k1_q1[lane][ACC_LO_W-1:0], a_k3_q1[lane][ACC_LO_W-1:0], 1'b1
-        );
-        a_low_q2[lane][1] <= add_low(
-            a_k1_q1[lane][ACC_LO_W-1:0], a_k2_q1[lane][ACC_LO_W-1:0], 1'b1
-        );
-        a_low_q2[lane][2] <= '{carry: 1'b0, low: a_energy_q1[lane][ACC_LO_W-1:0]};
-        b_low_q2[lane][0] <= add_low(
-            b_k1_q1[lane][ACC_LO_W-1:0], b_k3_q1[lane][ACC_LO_W-1:0], 1'b1
-        );
-        b_low_q2[lane][1] <= add_low(
-            b_k1_q1[lane][ACC_LO_W-1:0], b_k2_q1[lane][ACC_LO_W-1:0], 1'b1
-        );
-        b_low_q2[lane][2] <= '{carry: 1'b0, low: b_energy_q1[lane][ACC_LO_W-1:0]};
-        a_high_q2[lane][0] <= {
-          product_high(CROSS_B_W'(a_k1_q1[lane])), product_high(CROSS_B_W'(a_k3_q1[lane]))
-        };
-        a_high_q2[lane][1] <= {
-          product_high(CROSS_B_W'(a_k1_q1[lane])), product_high(CROSS_B_W'(a_k2_q1[lane]))
-        };
-        a_high_q2[lane][2] <= {product_high(CROSS_B_W'(a_energy_q1[lane])), HIGH_W'(0)};
-        b_high_q2[lane][0] <= {product_high(b_k1_q1[lane]), product_high(b_k3_q1[lane])};
-        b_high_q2[lane][1] <= {product_high(b_k1_q1[lane]), product_high(b_k2_q1[lane])};
-        b_high_q2[lane][2] <= {product_high(CROSS_B_W'(b_energy_q1[lane])), HIGH_W'(0)};
-      end
-
-      // Clean plus pseudo copy
-      tag_q3   <= tag_q2;
-      slide_q3 <= slide_q2;
-      for (int lane = 0; lane < BUF_LANES; lane++) begin
-        for (int sum = 0; sum < 3; sum++) begin
-          low_q3[lane][sum] <= add_low(a_low_q2[lane][sum].low, b_low_q2[lane][sum].low, 1'b0);
-          a_high_q3[lane][sum] <= add_high(
-              a_high_q2[lane][sum][1], a_high_q2[lane][sum][0], a_low_q2[lane][sum].carry, sum != 2
-          );
-          b_high_q3[lane][sum] <= add_high(
-              b_high_q2[lane][sum][1], b_high_q2[lane][sum][0], b_low_q2[lane][sum].carry, sum != 2
-          );
+      tag_q2 <= tag_q1;
+      for (int sum = 0; sum < 3; sum++) begin
+        logic [LOW_SUM_W-1:0] low;
+        logic [   HIGH_W-1:0] high;
+        low  = LOW_SUM_W'(ones[sum]);
+        high = '0;
+        for (int term = 0; term < TERMS; term++) begin
+          low  = low + LOW_SUM_W'(terms[sum][term][ACC_LO_W-1:0]);
+          high = high + terms[sum][term][TREE_W-1:ACC_LO_W];
         end
+        low_q2[sum]  <= low;
+        high_q2[sum] <= high;
       end
 
-      // Unit 1 carries the leaving terms while sliding
+      tag_q3 <= tag_q2;
+      for (int sum = 0; sum < 3; sum++) begin
+        delta_q3[sum] <= {
+          high_q2[sum] + HIGH_W'(low_q2[sum][LOW_SUM_W-1:ACC_LO_W]), low_q2[sum][ACC_LO_W-1:0]
+        };
+      end
+
+      // Two stages of delay keep the accumulator's place in the pipeline
       tag_q4   <= tag_q3;
-      slide_q4 <= slide_q3;
-      for (int sum = 0; sum < 3; sum++) begin
-        low_q4[0][sum] <= add_low(low_q3[0][sum].low, low_q3[1][sum].low, slide_q3);
-        low_q4[1][sum] <= add_low(low_q3[2][sum].low, low_q3[3][sum].low, 1'b0);
-        for (int lane = 0; lane < BUF_LANES; lane++) begin
-          high_q4[lane][sum] <=
-              add_high(a_high_q3[lane][sum], b_high_q3[lane][sum], low_q3[lane][sum].carry, 1'b0);
-        end
-      end
-
-      tag_q5 <= tag_q4;
-      for (int sum = 0; sum < 3; sum++) begin
-        low_q5[sum] <= add_low(low_q4[0][sum].low, low_q4[1][sum].low, 1'b0);
-        high_q5[0][sum] <= add_high(
-            high_q4[0][sum], high_q4[1][sum], low_q4[0][sum].carry, slide_q4
-        );
-        high_q5[1][sum] <= add_high(high_q4[2][sum], high_q4[3][sum], low_q4[1][sum].carry, 1'b0);
-      end
+      delta_q4 <= delta_q3;
+      tag_q5   <= tag_q4;
+      delta_q5 <= delta_q4;
     end
   end
 
@@ -670,12 +617,10 @@ module fmg_ft_metric
       if (tag_q5.valid) begin
         for (int sum = 0; sum < 3; sum++) begin
           logic [ACC_LO_W:0] low_sum;
-          logic [HIGH_W-1:0] high_delta;
-          low_sum = (tag_q5.clear ? '0 : {1'b0, low_q6[sum]}) + {1'b0, low_q5[sum].low};
-          high_delta = add_high(high_q5[0][sum], high_q5[1][sum], low_q5[sum].carry, 1'b0);
+          low_sum = (tag_q5.clear ? '0 : {1'b0, low_q6[sum]}) + {1'b0, delta_q5[sum][ACC_LO_W-1:0]};
           low_q6[sum]        <= low_sum[ACC_LO_W-1:0];
           carry_q6[sum]      <= low_sum[ACC_LO_W];
-          high_delta_q6[sum] <= ACC_HI_W'($signed(high_delta));
+          high_delta_q6[sum] <= ACC_HI_W'($signed(delta_q5[sum][TREE_W-1:ACC_LO_W]));
         end
       end
 
