@@ -248,20 +248,78 @@ Each metric lane forms a complex product with three multiplies. For
 ``x = a + jb`` and its lag ``y = c + jd`` we register the pre-sums ``a + b``,
 ``c + d`` and ``c - d`` with the samples, and the products
 ``k1 = c (a + b)``, ``k2 = a (c + d)`` and ``k3 = b (c - d)`` give
-``Re(x y*) = k1 - k3`` and ``Im(x y*) = k1 - k2`` exactly. With the two
-squares for the energy, a lane takes ten multiplies instead of twelve.
+``Re(x y*) = k1 - k3`` and ``Im(x y*) = k1 - k2`` exactly. The energy
+``a^2 + b^2`` is one sum of folded partial products. A negative component
+``v`` is squared as its complement ``x = ~v`` plus ``2x + 1``, and each cross
+product ``x_i x_j`` (``i < j``) enters once at twice its weight. Synthesis
+builds ``v * v`` as a full multiplier, so this halves the squares (1,690
+generic cells for two 16-bit squares and their sum, against 3,648). The
+mantissa squares after the running sums are folded the same way.
 
-The metric's adder tree and running sums are 40 and 44 bits wide, so every
-add is cut at bit 22. A stage adds the low halves of its own level and the
-high halves of the level before, with their carry, which leaves the tree's
-high halves one stage behind. They meet the accumulator's low add, and the
-latency is that of an unsplit tree. The metric's buffer read addresses come
-straight from flops, because each address bit drives sixteen buffer macros.
-We compute them from the next state, a cycle early, so every read still
-takes place in the cycle of the state that asks for it. The words of the two
-copies differ by a multiple of 32, so their five low bits are always equal.
-Synthesis can merge those flops and drive both copies' macros from one
-inverter, so the address flops carry a keep attribute.
+The terms of a cycle (two products of each lane and copy, 16 in all, or one
+energy each) are added as one carry-save sum, cut at bit 22, the running
+sums' carry point. One stage forms the low sum with its carries and the high
+sum side by side, and the next adds the carries into the high sum. A leaving
+term is inverted and its one is added with the low sum. Each lane and copy
+negates exactly one of its two products (``k3`` or ``k2`` while adding,
+``k1`` for the leaving unit), so re and im always take eight ones. Two
+register stages follow, which keep the running sums in their old place in
+the pipeline. The slide reads the entering words in phase 2 and the leaving
+words in phase 3, and each lands in its register the cycle after its read.
+Unit 1 takes its phase-0 sample straight from the buffer output, so no word
+waits in a second register.
+
+The widths follow from the specification's bounds. A clean component lies
+in ``[-2^15, 2^15 - 1]`` and a pseudo component in ``[-2^17, 2^17 - 1]``, so
+a clean term is at most ``2^31`` in magnitude and a pseudo term at most
+``2^35``. A cycle adds at most four of each, ``4 (2^31 + 2^35) < 2^38``, so
+the tree is 39 bits wide. A window holds at most 128 + 64 = 192 positions,
+so ``|P|`` and ``R`` reach ``192 (2^31 + 2^35)``, about ``1.6 x 2^42``, and
+the 44-bit running sums cannot be narrower. After the first shift a mantissa
+is at most ``2^17`` in magnitude, so ``|P|^2`` and ``R^2`` fit 36 bits. The
+peak compare multiplies 18-bit mantissas exactly, and a shorter product
+could change a decision, so it keeps 36 bits. The even and odd merge and the
+threshold reuse the compare's two multipliers, which are idle once the
+pipeline has drained.
+
+We also looked at fewer lanes. The first sums need ``2 (128 + CP)`` terms,
+384 at a 1/4 prefix, before the first position can be compared, and a
+position follows every cycle after that. At the largest settings the metric
+takes 140 cycles (48 to build, 4 to fetch the first slide words, 68
+positions, 16 of pipeline and 4 to decide), and building at 48 cycles takes
+eight units of a complex product and an energy. Three lanes would need 64
+cycles. Even with the first slide words fetched alongside, a job would take
+12 cycles more, and the job budget has little to spare (286 of 300 cycles
+measured). Three lanes could only catch up by comparing two positions a
+cycle, with a second mantissa path and a store for the leaving terms, and
+that costs about what the lane saves. No product can be shared between the
+copies either. A section-A term pairs clean samples and a section-B term
+pairs pseudo samples, which differ from the clean ones over the pseudo
+range. The only repeated products are the slide's leaving terms, which
+repeat the build's first 68 positions, and keeping them (about 7,500 flops)
+would not free a lane, because the build needs all four.
+
+======================================================== ========= ========
+``syn/area.sh fmg_ft_metric``                            Cells     Flops
+======================================================== ========= ========
+before                                                   131,042   8,233
+folded squares, shared compare multipliers, 39-bit tree  103,393   7,747
+one carry-save sum a cycle                               98,876    6,125
+slide words in one register                              97,923    5,035
+======================================================== ========= ========
+
+The lanes' 24 multipliers (about 53,500 cells, measured alone) are now most
+of the metric, and only fewer lanes would remove them. Every sum, mantissa,
+decision and cycle count is as before. The fine-timing unit tests
+(``dv/unit/ft/run.sh``) give the same decisions, headers and cycles a job.
+
+The metric's buffer read addresses come straight from flops, because each
+address bit drives sixteen buffer macros. We compute them from the next
+state, a cycle early, so every read still takes place in the cycle of the
+state that asks for it. The words of the two copies differ by a multiple of
+32, so their five low bits are always equal. Synthesis can merge those
+flops and drive both copies' macros from one inverter, so the address flops
+carry a keep attribute.
 
 FFT
 ---
