@@ -326,6 +326,33 @@ package fmg_pkg;
 
   typedef count_event_t [NUM_COUNTERS-1:0] count_bus_t;
 
+  // Count buses in the register file's order
+  localparam int unsigned NUM_COUNT_SOURCES = 6;
+  localparam int unsigned SOURCE_INGRESS = 0;
+  localparam int unsigned SOURCE_SCHED = 1;
+  localparam int unsigned SOURCE_FT = 2;
+  localparam int unsigned SOURCE_WIN = 3;
+  localparam int unsigned SOURCE_CHAN = 4;
+  localparam int unsigned SOURCE_OUT = 5;
+
+  // Buses that report each counter, bit b for source b. Every other entry
+  // of a bus is held at zero by its unit.
+  localparam logic [NUM_COUNTERS-1:0][NUM_COUNT_SOURCES-1:0] COUNTER_SOURCES = {
+    6'b000010,  // FLUSHED
+    6'b001000,  // SLIPS
+    6'b111110,  // STALE
+    6'b100000,  // STALLED
+    6'b000100,  // LATE
+    6'b001000,  // EVICTED
+    6'b100000,  // DROPPED
+    6'b100000,  // SYMBOLS
+    6'b000110,  // FALSE
+    6'b100000,  // FRAMES
+    6'b000001,  // DISABLED
+    6'b000001,  // OVERFLOW
+    6'b000001  // ACCEPTED
+  };
+
   // History access by the slot pipeline
   typedef struct packed {
     logic                  valid;

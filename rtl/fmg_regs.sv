@@ -2,9 +2,10 @@
 //
 // Every access is decoded and its read data captured in the setup phase, so
 // the access phase completes without wait states and a write takes effect at
-// its end. Table writes go to the shared reference RAM and to a copy of our
-// own, which serves table reads. Per-stream counters live in
-// fmg_regs_counters.
+// its end. Counter accesses are the exception: they hold pready low until
+// fmg_regs_counters drains their stream, which gives the read value or acts
+// on the clear. Table writes go to the shared reference RAM and to a copy of
+// our own, which serves table reads.
 module fmg_regs
   import fmg_pkg::*;
 #(
@@ -69,7 +70,6 @@ module fmg_regs
   // Address map
   localparam int unsigned WORD_W = 10;
   localparam int unsigned COUNTER_INDEX_W = $clog2(NUM_COUNTERS);
-  localparam int unsigned NUM_SOURCES = 6;
   localparam int unsigned NUM_IRQ = 10;
 
   localparam logic [3:0] REGION_GLOBAL = 4'h0;
@@ -219,6 +219,8 @@ module fmg_regs
   // APB state
   logic                              ready_q;
   logic                              captured_q;
+  logic                              counter_access;
+  logic                              counter_done_q;
   access_t                           access;
   access_t                           access_q;
   logic           [            31:0] read_value;
@@ -255,13 +257,14 @@ module fmg_regs
   status_reg_t                       status;
 
   // Per-stream registers
-  config_reg_t                       config_q         [NUM_STREAMS];
-  threshold_reg_t                    threshold_q      [NUM_STREAMS];
-  placement_reg_t                    placement_q      [NUM_STREAMS];
+  config_reg_t                       config_q         [      NUM_STREAMS];
+  threshold_reg_t                    threshold_q      [      NUM_STREAMS];
+  placement_reg_t                    placement_q      [      NUM_STREAMS];
 
   // Counter bank
-  count_bus_t                        count_bus        [NUM_SOURCES];
+  count_bus_t                        count_bus        [NUM_COUNT_SOURCES];
   logic                              counter_clear;
+  logic                              counter_done;
   logic           [   COUNTER_W-1:0] counter_value;
   // Only the counters that raise an interrupt are used here.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -375,8 +378,6 @@ module fmg_regs
         end
       end
 
-      TARGET_COUNTER: read_value = counter_value;
-
       default: read_value = '0;
     endcase
   end
@@ -390,25 +391,32 @@ module fmg_regs
     end
   end
 
-  // Setup phase capture
+  // Setup phase capture, or the counter value from its drain
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      captured_q  <= 1'b0;
-      access_q    <= '0;
-      read_data_q <= '0;
+      captured_q     <= 1'b0;
+      counter_done_q <= 1'b0;
+      access_q       <= '0;
+      read_data_q    <= '0;
     end else if (psel && !captured_q) begin
-      captured_q  <= 1'b1;
-      access_q    <= access;
-      read_data_q <= read_value;
+      captured_q     <= 1'b1;
+      counter_done_q <= 1'b0;
+      access_q       <= access;
+      read_data_q    <= read_value;
     end else if (transfer_done) begin
-      captured_q <= 1'b0;
+      captured_q     <= 1'b0;
+      counter_done_q <= 1'b0;
+    end else if (counter_done) begin
+      counter_done_q <= 1'b1;
+      read_data_q    <= counter_value;
     end
   end
 
   // Access phase. An access held over a reset is captured on the same edge
   // that sets ready_q, so it completes normally.
   assign table_read = access_q.target == TARGET_TABLE && !access_q.write;
-  assign pready = ready_q;
+  assign counter_access = captured_q && access_q.target == TARGET_COUNTER;
+  assign pready = ready_q && !(counter_access && !counter_done_q);
   assign pslverr = captured_q && (access_q.error || (access_q.needs_idle && !idle_q));
   assign prdata = table_read ? table_read_data : read_data_q;
   assign transfer_done = psel && penable && pready;
@@ -627,28 +635,29 @@ module fmg_regs
   end
 
   // Counters
-  assign count_bus[0]  = ingress_regs_count;
-  assign count_bus[1]  = sched_regs_count;
-  assign count_bus[2]  = ft_regs_count;
-  assign count_bus[3]  = win_regs_count;
-  assign count_bus[4]  = chan_regs_count;
-  assign count_bus[5]  = out_regs_count;
+  assign count_bus[SOURCE_INGRESS] = ingress_regs_count;
+  assign count_bus[SOURCE_SCHED]   = sched_regs_count;
+  assign count_bus[SOURCE_FT]      = ft_regs_count;
+  assign count_bus[SOURCE_WIN]     = win_regs_count;
+  assign count_bus[SOURCE_CHAN]    = chan_regs_count;
+  assign count_bus[SOURCE_OUT]     = out_regs_count;
 
-  assign counter_clear = write_go && access_q.target == TARGET_COUNTER && any_lane;
+  // A write with no lane enabled waits for the drain like any counter
+  // access, but clears nothing.
+  assign counter_clear             = access_q.write && any_lane;
 
   fmg_regs_counters #(
-      .NUM_STREAMS(NUM_STREAMS),
-      .NUM_SOURCES(NUM_SOURCES)
+      .NUM_STREAMS(NUM_STREAMS)
   ) u_counters (
       .clk             (clk),
       .rst_n           (rst_n),
       .count_bus       (count_bus),
-      .clear_valid     (counter_clear),
-      .clear_stream    (access_q.stream),
-      .clear_counter   (access_q.counter),
-      .read_stream     (access.stream),
-      .read_counter    (access.counter),
-      .read_value      (counter_value),
+      .access_valid    (counter_access && !counter_done_q),
+      .access_stream   (access_q.stream),
+      .access_counter  (access_q.counter),
+      .access_clear    (counter_clear),
+      .access_done     (counter_done),
+      .access_value    (counter_value),
       .counter_event_q1(counter_event_q1)
   );
 

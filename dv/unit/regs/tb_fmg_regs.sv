@@ -6,7 +6,8 @@ module tb_fmg_regs
 );
 
   localparam int unsigned NUM_SOURCES = 6;
-  localparam int unsigned WATCHDOG_CYCLES = 200000;
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam int unsigned ROUND = 32;
 
   // Expected layout, typed in from the register map
   localparam logic [31:0] ID_VALUE = 32'h464D_4701;
@@ -158,8 +159,20 @@ module tb_fmg_regs
   logic        [             9:0] irq_enable_model;
   logic        [            31:0] enable_model;
 
-  // Events seen on the buses, applied one cycle later
-  logic        [             2:0] landing                [NUM_STREAMS] [NUM_COUNTERS];
+  // Counter accesses wait for the drain of their stream, which stream s
+  // gets in the cycles where the round (cycles since reset) is s modulo 32.
+  // The drain returns or clears every event up to and including its cycle.
+  int unsigned                    round_model;
+  logic                           access_waiting;
+  logic                           access_drained;
+  int unsigned                    access_drain_cycle;
+  int unsigned                    access_stream;
+  int unsigned                    access_counter;
+  logic                           access_clear;
+  logic        [            31:0] access_expected;
+  int unsigned                    last_waits;
+
+  // Events seen on the buses, for IRQ_STATUS one cycle later
   logic        [NUM_COUNTERS-1:0] event_landing;
   logic                           bad_tid_landing;
   logic                           ready_landing;
@@ -167,9 +180,6 @@ module tb_fmg_regs
   logic                           taken_model;
 
   // Set by the APB task for the edge that ends an access phase
-  logic                           clear_counter_now;
-  int unsigned                    clear_stream;
-  int unsigned                    clear_index;
   logic                           clear_bad_tid_now;
   logic        [             9:0] irq_clear_now;
   logic                           irq_enable_write_now;
@@ -197,6 +207,35 @@ module tb_fmg_regs
 
   function automatic logic [15:0] counter_addr(int unsigned s, int unsigned c);
     return stream_addr(s, OFFSET_COUNTER + 16'(4 * c));
+  endfunction
+
+  // Count buses reporting each counter: 0 ingress, 1 scheduler, 2 fine
+  // timing, 3 window reader, 4 channel estimator, 5 output buffer
+  function automatic logic [NUM_SOURCES-1:0] sources_of(int unsigned c);
+    unique case (c)
+      CNT_ACCEPTED, CNT_OVERFLOW, CNT_DISABLED: return 6'b000001;
+      CNT_FALSE: return 6'b000110;
+      CNT_LATE: return 6'b000100;
+      CNT_EVICTED, CNT_SLIPS: return 6'b001000;
+      CNT_STALE: return 6'b111110;
+      CNT_FLUSHED: return 6'b000010;
+      default: return 6'b100000;
+    endcase
+  endfunction
+
+  function automatic int unsigned source_count(int unsigned c);
+    return $countones(sources_of(c));
+  endfunction
+
+  // Stream and counter of a counter address that exists, or 0
+  function automatic logic counter_target(logic [15:0] addr, output int unsigned s,
+                                          output int unsigned c);
+    int unsigned offset;
+    s = (32'(addr) - 32'h1000) >> 7;
+    offset = 32'(addr) & 32'h7F;
+    c = (offset - 32'(OFFSET_COUNTER)) >> 2;
+    return addr >= 16'h1000 && addr < 16'h2000 && s < NUM_STREAMS && addr[1:0] == 2'd0
+        && offset >= 32'(OFFSET_COUNTER) && c < NUM_COUNTERS;
   endfunction
 
   // Interrupt bit of each counter, -1 for none
@@ -228,7 +267,6 @@ module tb_fmg_regs
       for (int s = 0; s < NUM_STREAMS; s++) begin
         for (int c = 0; c < NUM_COUNTERS; c++) begin
           counter_model[s][c] = '0;
-          landing[s][c] = '0;
         end
       end
       bad_tid_model = '0;
@@ -243,15 +281,24 @@ module tb_fmg_regs
       logic [9:0] irq_set;
       irq_set = '0;
 
+      // This cycle's events, then the drain that a waiting access sees
       for (int s = 0; s < NUM_STREAMS; s++) begin
         for (int c = 0; c < NUM_COUNTERS; c++) begin
-          if (clear_counter_now && clear_stream == s && clear_index == c) begin
-            counter_model[s][c] = 32'(landing[s][c]);
-          end else begin
-            counter_model[s][c] = counter_model[s][c] + 32'(landing[s][c]);
+          for (int b = 0; b < NUM_SOURCES; b++) begin
+            if (count_bus[b][c].valid && count_bus[b][c].stream == STREAM_W'(s)) begin
+              counter_model[s][c] = counter_model[s][c] + 1;
+            end
           end
         end
       end
+      if (access_waiting && !access_drained && cycle == access_drain_cycle) begin
+        access_expected = counter_model[access_stream][access_counter];
+        if (access_clear) begin
+          counter_model[access_stream][access_counter] = '0;
+        end
+        access_drained = 1'b1;
+      end
+
       for (int c = 0; c < NUM_COUNTERS; c++) begin
         if (event_landing[c] && irq_bit_of(c) >= 0) begin
           irq_set[irq_bit_of(c)] = 1'b1;
@@ -288,23 +335,20 @@ module tb_fmg_regs
           event_landing[c] = event_landing[c] | count_bus[b][c].valid;
         end
       end
-      for (int s = 0; s < NUM_STREAMS; s++) begin
-        for (int c = 0; c < NUM_COUNTERS; c++) begin
-          landing[s][c] = '0;
-          for (int b = 0; b < NUM_SOURCES; b++) begin
-            if (count_bus[b][c].valid && count_bus[b][c].stream == STREAM_W'(s)) begin
-              landing[s][c] = landing[s][c] + 1'b1;
-            end
-          end
-        end
-      end
       bad_tid_landing = ingress_regs_bad_tid;
       ready_landing = ft_regs_ref_ready;
 
-      clear_counter_now = 1'b0;
       clear_bad_tid_now = 1'b0;
       irq_clear_now = '0;
       irq_enable_write_now = 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      round_model <= 0;
+    end else begin
+      round_model <= (round_model + 1) % ROUND;
     end
   end
 
@@ -340,7 +384,11 @@ module tb_fmg_regs
   task automatic apb(input logic write, input logic [15:0] addr, input logic [31:0] data,
                      input logic [3:0] strb, output logic [31:0] rdata, output logic err);
     int unsigned waited;
+    int unsigned expected_waits;
     int unsigned generation;
+    int unsigned s;
+    int unsigned c;
+    logic is_counter;
     bus_generation++;
     generation = bus_generation;
     @(negedge clk);
@@ -350,17 +398,43 @@ module tb_fmg_regs
     paddr = addr;
     pwdata = write ? data : 32'hDEAD_BEEF;
     pstrb = write ? strb : 4'h0;
+
+    // A counter access is served by the first drain of its stream after
+    // the setup cycle, and pready rises two cycles after that drain.
+    expected_waits = 0;
+    is_counter = counter_target(addr, s, c);
+    if (is_counter) begin
+      int unsigned delta;
+      delta = ((s + 2 * ROUND - round_model - 1) % ROUND) + 1;
+      expected_waits = delta + 1;
+      access_stream = s;
+      access_counter = c;
+      access_clear = write && strb != 4'h0;
+      access_drain_cycle = cycle + delta;
+      access_drained = 1'b0;
+      access_waiting = 1'b1;
+    end
+
     @(posedge clk);
     @(negedge clk);
     penable = 1'b1;
     waited  = 0;
     while (!pready) begin
       waited++;
+      if (waited > ROUND + 8) begin
+        fail($sformatf("access to 0x%04h still waits", addr));
+      end
       @(negedge clk);
     end
-    check(waited == 0, $sformatf("access to 0x%04h took %0d wait states", addr, waited));
+    check(waited == expected_waits, $sformatf(
+          "access to 0x%04h took %0d wait states, expected %0d", addr, waited, expected_waits));
+    last_waits = waited;
     rdata = prdata;
-    err   = pslverr;
+    err = pslverr;
+    if (is_counter) begin
+      check(access_drained && !err, $sformatf("counter access 0x%04h drained", addr));
+      access_waiting = 1'b0;
+    end
     note_access(write, addr, data, strb, err);
     @(posedge clk);
     fork
@@ -404,10 +478,6 @@ module tb_fmg_regs
       end else if (offset == OFFSET_PLACEMENT) begin
         placement_model[s] = ((placement_model[s] & ~lanes(strb)) | (data & lanes(strb))) &
             PLACEMENT_MASK;
-      end else if (offset >= OFFSET_COUNTER && strb != 4'h0) begin
-        clear_counter_now = 1'b1;
-        clear_stream = s;
-        clear_index = (offset - OFFSET_COUNTER) >> 2;
       end
     end
   endfunction
@@ -433,6 +503,26 @@ module tb_fmg_regs
     check(!err, $sformatf("read 0x%04h answered pslverr", addr));
     check(rdata == expected, $sformatf("read 0x%04h gave %08h, expected %08h", addr, rdata, expected
           ));
+  endtask
+
+  // A counter read returns what the model saw at the drain. The value is
+  // handed back for checks of our own.
+  task automatic read_counter(int unsigned s, int unsigned c, output logic [31:0] value);
+    logic err;
+    apb(1'b0, counter_addr(s, c), '0, '0, value, err);
+    check(value == access_expected, $sformatf(
+          "counter %0d of stream %0d read %08h, expected %08h", c, s, value, access_expected));
+  endtask
+
+  task automatic read_counter_expect(int unsigned s, int unsigned c, logic [31:0] expected);
+    logic [31:0] value;
+    read_counter(s, c, value);
+    check(value == expected, $sformatf(
+          "counter %0d of stream %0d read %08h, expected %08h by the test", c, s, value, expected));
+  endtask
+
+  task automatic clear_counter(int unsigned s, int unsigned c);
+    write_ok(counter_addr(s, c), $urandom, 4'($urandom_range(15, 1)));
   endtask
 
   task automatic read_err(logic [15:0] addr);
@@ -548,7 +638,7 @@ module tb_fmg_regs
       read_expect(stream_addr(s, OFFSET_THRESHOLD), THRESHOLD_RESET);
       read_expect(stream_addr(s, OFFSET_PLACEMENT), PLACEMENT_RESET);
       for (int c = 0; c < NUM_COUNTERS; c++) begin
-        read_expect(counter_addr(s, c), '0);
+        read_counter_expect(s, c, '0);
       end
     end
     check(regs_all_enable == '0 && regs_sched_restart == '0 && !regs_win_build,
@@ -720,7 +810,9 @@ module tb_fmg_regs
       write_err(stream_addr(NUM_STREAMS, OFFSET_CONFIG), 32'h0);
       read_err(stream_addr(NUM_SLOTS - 1, OFFSET_STATE));
       read_err(counter_addr(NUM_STREAMS, 0));
+      check(last_waits == 0, "counter of a missing stream answered at once");
       write_err(counter_addr(NUM_SLOTS - 1, 0), 32'h0);
+      check(last_waits == 0, "counter clear of a missing stream answered at once");
     end
 
     // Table write with a partial strobe
@@ -736,44 +828,51 @@ module tb_fmg_regs
     pprot = 3'b000;
   endtask
 
-  // Events land in the counter one cycle after the bus shows them. A clear
-  // whose access phase is in cycle A keeps the events driven in cycle A - 1
-  // and later.
-  task automatic test_counter_clear_race();
-    for (int lead = 0; lead < 3; lead++) begin
+  // Events around the drain that serves an access. Events up to and
+  // including the drain cycle are read (or discarded by a clear), and events
+  // of the next cycle are left for the next drain.
+  task automatic test_counter_drain_edges();
+    for (int i = 0; i < 3 * NUM_COUNTERS; i++) begin
       int unsigned s;
       int unsigned c;
-      int unsigned sources;
+      int unsigned delta;
+      int unsigned kind;
+      int unsigned n_before;
+      int unsigned n_drain;
+      int unsigned n_next;
+      logic [31:0] base;
+      logic [31:0] value;
       s = $urandom_range(NUM_STREAMS - 1);
-      c = $urandom_range(NUM_COUNTERS - 1);
-      sources = $urandom_range(NUM_SOURCES, 1);
+      c = i % NUM_COUNTERS;
+      kind = i / NUM_COUNTERS;
+      delta = $urandom_range(ROUND, 3);
+      n_before = (kind == 2) ? $urandom_range(source_count(c), 1) : 0;
+      n_drain = $urandom_range(source_count(c), 1);
+      n_next = $urandom_range(source_count(c), 1);
 
-      for (int i = 0; i < 5; i++) begin
-        pulse_event(s, c, sources);
+      read_counter(s, c, base);
+      setup_at_round((s + 2 * ROUND - delta) % ROUND);
+      fork
+        if (kind == 0) begin
+          read_counter(s, c, value);
+        end else begin
+          clear_counter(s, c);
+        end
+        begin
+          @(negedge clk);
+          events_around(s, c, cycle + delta, n_before, n_drain, n_next);
+        end
+      join
+      check(last_waits == delta + 1, "wait states from the round position");
+      if (kind == 0) begin
+        check(value == base + 32'(n_drain), "a read sees the events of its drain cycle");
       end
-      idle_cycles(2);
-      read_expect(counter_addr(s, c), counter_model[s][c]);
-
-      // Events in the access cycle, in the setup cycle, or the cycle before
-      if (lead < 2) begin
-        fork
-          write_ok(counter_addr(s, c), 32'hFFFF_FFFF, 4'b1000);
-          begin
-            idle_cycles(1 - lead);
-            pulse_event(s, c, sources);
-          end
-        join
-      end else begin
-        pulse_event(s, c, sources);
-        write_ok(counter_addr(s, c), 32'hFFFF_FFFF, 4'b1000);
-      end
-      idle_cycles(2);
-      read_expect(counter_addr(s, c), counter_model[s][c]);
-      check(counter_model[s][c] == (lead < 2 ? 32'(sources) : 32'd0),
-            "events in the clear cycle are kept, earlier ones cleared");
+      read_counter(s, c, value);
+      check(value == (kind == 0 ? base + 32'(n_drain + n_next) : 32'(n_next)),
+            "events after the drain are kept, earlier ones cleared");
     end
 
-    // The bad TID count follows the same rule
+    // The bad TID count keeps the old rule
     fork
       write_ok(ADDR_BAD_TID, 32'h0, 4'b0001);
       begin
@@ -786,18 +885,196 @@ module tb_fmg_regs
     read_expect(ADDR_BAD_TID, 32'd0);
   endtask
 
-  // One cycle of events from the given number of sources. Call right after a
-  // rising edge; returns right after the next one.
+  // Called at a falling edge. Drives the counter's events in the cycles
+  // before, at and after the given drain cycle.
+  task automatic events_around(int unsigned s, int unsigned c, int unsigned drain_cycle,
+                               int unsigned n_before, int unsigned n_drain, int unsigned n_next);
+    event_generation++;
+    while (cycle != drain_cycle - 1) begin
+      @(negedge clk);
+    end
+    drive_event(s, c, n_before);
+    @(negedge clk);
+    drive_event(s, c, n_drain);
+    @(negedge clk);
+    drive_event(s, c, n_next);
+    @(negedge clk);
+    drive_event(s, c, 0);
+    @(posedge clk);
+  endtask
+
+  // Two reads of one stream back to back, and of two streams
+  task automatic test_counter_back_to_back();
+    for (int i = 0; i < 8; i++) begin
+      int unsigned s;
+      int unsigned other;
+      int unsigned c;
+      logic [31:0] value;
+      s = $urandom_range(NUM_STREAMS - 1);
+      other = (s + $urandom_range(NUM_STREAMS - 1)) % NUM_STREAMS;
+      c = $urandom_range(NUM_COUNTERS - 1);
+      read_counter(s, c, value);
+      read_counter(s, (c + 1) % NUM_COUNTERS, value);
+      check(last_waits == ROUND - 2, "second read of one stream");
+      read_counter(other, c, value);
+      check(last_waits == ((other + 2 * ROUND - s - 4) % ROUND) + 2, "read of another stream");
+    end
+  endtask
+
+  // Every source of every counter reports one stream in every cycle for
+  // three rounds, so each pending count reaches its largest value
+  task automatic test_counter_full_rate();
+    int unsigned s;
+    logic [31:0] base[NUM_COUNTERS];
+    s = $urandom_range(NUM_STREAMS - 1);
+    for (int c = 0; c < NUM_COUNTERS; c++) begin
+      read_counter(s, c, base[c]);
+    end
+    event_generation++;
+    @(negedge clk);
+    for (int i = 0; i < 3 * ROUND; i++) begin
+      for (int b = 0; b < NUM_SOURCES; b++) begin
+        count_bus[b] = '0;
+        for (int c = 0; c < NUM_COUNTERS; c++) begin
+          logic [NUM_SOURCES-1:0] sources;
+          sources = sources_of(c);
+          count_bus[b][c].valid = sources[b];
+          count_bus[b][c].stream = STREAM_W'(s);
+        end
+      end
+      @(negedge clk);
+    end
+    for (int b = 0; b < NUM_SOURCES; b++) begin
+      count_bus[b] = '0;
+    end
+    @(posedge clk);
+    for (int c = 0; c < NUM_COUNTERS; c++) begin
+      read_counter_expect(s, c, base[c] + 32'(3 * ROUND * source_count(c)));
+    end
+
+    // Five STALE events of one stream in one cycle
+    pulse_event(s, CNT_STALE, 5);
+    read_counter_expect(s, CNT_STALE, base[CNT_STALE] + 32'(3 * ROUND * 5 + 5));
+    write_ok(ADDR_IRQ_STATUS, 32'hFFFF_FFFF);
+  endtask
+
+  // Reads and clears set up at every position of the round relative to
+  // their stream's drain, in the middle of bursts on every source
+  task automatic test_counter_round_positions();
+    for (int kind = 0; kind < 2; kind++) begin
+      burst_stop = 1'b0;
+      fork
+        burst();
+        begin
+          for (int delta = 1; delta <= ROUND; delta++) begin
+            int unsigned s;
+            int unsigned c;
+            logic [31:0] value;
+            s = $urandom_range(NUM_STREAMS - 1);
+            c = $urandom_range(NUM_COUNTERS - 1);
+            setup_at_round((s + 2 * ROUND - delta) % ROUND);
+            if (kind == 0) begin
+              read_counter(s, c, value);
+            end else begin
+              clear_counter(s, c);
+            end
+            check(last_waits == delta + 1, "wait states from the round position");
+          end
+          burst_stop = 1'b1;
+        end
+      join
+    end
+    check_all_counters();
+    write_ok(ADDR_IRQ_STATUS, 32'hFFFF_FFFF);
+  endtask
+
+  // Events on every source until burst_stop. In some cycles every source
+  // reports one stream, in others any slot number, including missing streams.
+  logic burst_stop;
+
+  task automatic burst();
+    event_generation++;
+    while (!burst_stop) begin
+      int unsigned mode;
+      int unsigned focus;
+      @(negedge clk);
+      mode  = $urandom_range(3);
+      focus = $urandom_range(NUM_STREAMS - 1);
+      for (int b = 0; b < NUM_SOURCES; b++) begin
+        count_bus[b] = '0;
+        for (int c = 0; c < NUM_COUNTERS; c++) begin
+          logic [NUM_SOURCES-1:0] sources;
+          sources = sources_of(c);
+          if (sources[b]) begin
+            unique case (mode)
+              0: begin
+                count_bus[b][c].valid  = 1'b1;
+                count_bus[b][c].stream = STREAM_W'(focus);
+              end
+              1: begin
+                count_bus[b][c].valid  = 1'b1;
+                count_bus[b][c].stream = STREAM_W'($urandom_range(NUM_SLOTS - 1));
+              end
+              default: begin
+                count_bus[b][c].valid  = 1'($urandom_range(1));
+                count_bus[b][c].stream = STREAM_W'($urandom_range(NUM_STREAMS - 1));
+              end
+            endcase
+          end
+        end
+      end
+    end
+    @(negedge clk);
+    for (int b = 0; b < NUM_SOURCES; b++) begin
+      count_bus[b] = '0;
+    end
+    @(posedge clk);
+  endtask
+
+  task automatic check_all_counters();
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      for (int c = 0; c < NUM_COUNTERS; c++) begin
+        logic [31:0] value;
+        read_counter(s, c, value);
+      end
+    end
+  endtask
+
+  // Returns right after the rising edge that starts a cycle at round
+  // position p, so that an access started now has its setup phase there
+  task automatic setup_at_round(int unsigned p);
+    @(negedge clk);
+    while (round_model != (p + ROUND - 1) % ROUND) begin
+      @(negedge clk);
+    end
+    @(posedge clk);
+  endtask
+
+  // Sets, at a falling edge, one event for each of the first n sources of
+  // counter c and nothing else
+  function automatic void drive_event(int unsigned s, int unsigned c, int unsigned n);
+    logic [NUM_SOURCES-1:0] sources;
+    int unsigned taken;
+    sources = sources_of(c);
+    taken   = 0;
+    for (int b = 0; b < NUM_SOURCES; b++) begin
+      count_bus[b] = '0;
+      if (sources[b] && taken < n) begin
+        count_bus[b][c].valid  = 1'b1;
+        count_bus[b][c].stream = STREAM_W'(s);
+        taken++;
+      end
+    end
+  endfunction
+
+  // One cycle of events from the first units that report the counter. Call
+  // right after a rising edge; returns right after the next one.
   task automatic pulse_event(int unsigned s, int unsigned c, int unsigned sources);
     int unsigned generation;
     event_generation++;
     generation = event_generation;
     @(negedge clk);
-    for (int b = 0; b < NUM_SOURCES; b++) begin
-      count_bus[b] = '0;
-      count_bus[b][c].valid = b < sources;
-      count_bus[b][c].stream = STREAM_W'(s);
-    end
+    drive_event(s, c, sources);
     @(posedge clk);
     fork
       begin
@@ -829,11 +1106,15 @@ module tb_fmg_regs
   endtask
 
   task automatic test_counters_random();
+    event_generation++;
     for (int i = 0; i < 300; i++) begin
       @(negedge clk);
       for (int b = 0; b < NUM_SOURCES; b++) begin
+        count_bus[b] = '0;
         for (int c = 0; c < NUM_COUNTERS; c++) begin
-          count_bus[b][c].valid  = ($urandom_range(3) == 0);
+          logic [NUM_SOURCES-1:0] sources;
+          sources = sources_of(c);
+          count_bus[b][c].valid = sources[b] && ($urandom_range(3) == 0);
           count_bus[b][c].stream = STREAM_W'($urandom_range(NUM_SLOTS - 1));
         end
       end
@@ -844,32 +1125,67 @@ module tb_fmg_regs
       count_bus[b] = '0;
     end
     @(posedge clk);
-    idle_cycles(2);
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      for (int c = 0; c < NUM_COUNTERS; c++) begin
-        read_expect(counter_addr(s, c), counter_model[s][c]);
-      end
-    end
+    check_all_counters();
     for (int s = 0; s < NUM_STREAMS; s++) begin
       for (int c = 0; c < NUM_COUNTERS; c++) begin
         write_ok(counter_addr(s, c), 32'h0);
       end
     end
-    read_expect(counter_addr(0, 0), 32'd0);
+    read_counter_expect(0, 0, 32'd0);
     write_ok(ADDR_IRQ_STATUS, 32'hFFFF_FFFF);
     read_expect(ADDR_IRQ_STATUS, 32'd0);
   endtask
 
-  // Counters wrap at 32 bits. The count is preset through the hierarchy.
+  // Counters wrap at 32 bits. The count is preset through the hierarchy,
+  // in the middle of the round and after a quiet round, when the RAM word
+  // holds every event of the stream.
   task automatic test_counter_wrap();
+    int unsigned s;
+    s = NUM_STREAMS - 1;
+    idle_cycles(ROUND + 2);
+    setup_at_round((s + ROUND / 2) % ROUND);
     @(negedge clk);
-    u_regs.u_counters.counter_q[0][CNT_ACCEPTED] = 32'hFFFF_FFFE;
-    counter_model[0][CNT_ACCEPTED] = 32'hFFFF_FFFE;
+    u_regs.u_counters.u_ram.g_model.memory[s][CNT_STALE*COUNTER_W+:COUNTER_W] = 32'hFFFF_FFFE;
+    counter_model[s][CNT_STALE] = 32'hFFFF_FFFE;
     @(posedge clk);
-    pulse_event(0, CNT_ACCEPTED, 3);
-    idle_cycles(2);
-    read_expect(counter_addr(0, CNT_ACCEPTED), 32'd1);
-    write_ok(counter_addr(0, CNT_ACCEPTED), 32'h0);
+    read_counter_expect(s, CNT_STALE, 32'hFFFF_FFFE);
+    pulse_event(s, CNT_STALE, 3);
+    read_counter_expect(s, CNT_STALE, 32'd1);
+    clear_counter(s, CNT_STALE);
+    read_counter_expect(s, CNT_STALE, 32'd0);
+    write_ok(ADDR_IRQ_STATUS, 32'hFFFF_FFFF);
+  endtask
+
+  // A global reset at several positions of the round, in the middle of a
+  // burst, and a counter access in the first cycle after it
+  task automatic test_counter_reset_mid_round();
+    for (int i = 0; i < 6; i++) begin
+      int unsigned s;
+      int unsigned c;
+      logic [31:0] value;
+      s = (i % 2 == 0) ? 0 : $urandom_range(NUM_STREAMS - 1);
+      c = $urandom_range(NUM_COUNTERS - 1);
+      burst_stop = 1'b0;
+      fork
+        burst();
+        begin
+          setup_at_round($urandom_range(ROUND - 1));
+          global_reset();
+          read_counter(s, c, value);
+          check(last_waits == (s == 0 ? ROUND + 1 : s + 1), "first access after reset");
+          read_counter(s, (c + 1) % NUM_COUNTERS, value);
+          burst_stop = 1'b1;
+        end
+      join
+    end
+
+    // Quiet after reset, every counter reads zero
+    global_reset();
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      read_counter_expect(s, $urandom_range(NUM_COUNTERS - 1), 32'd0);
+    end
+    check_all_counters();
+    write_ok(ADDR_IRQ_STATUS, 32'hFFFF_FFFF);
   endtask
 
   task automatic test_irq();
@@ -1126,7 +1442,7 @@ module tb_fmg_regs
     read_expect(ADDR_ENABLE, 32'h0);
     read_expect(ADDR_IRQ_ENABLE, 32'h0);
     read_expect(ADDR_IRQ_STATUS, 32'h0);
-    read_expect(counter_addr(0, CNT_FRAMES), 32'h0);
+    read_counter_expect(0, CNT_FRAMES, 32'h0);
     read_expect(ADDR_STATUS, 32'(1 << STATUS_IDLE));
     read_expect(ADDR_TABLE + 16'(4 * 77), entry);
   endtask
@@ -1135,7 +1451,11 @@ module tb_fmg_regs
     test_name = $sformatf("regs_unit_s%0d", NUM_STREAMS);
     checks = 0;
     cycle = 0;
-    clear_counter_now = 1'b0;
+    access_waiting = 1'b0;
+    access_drained = 1'b0;
+    access_expected = '0;
+    last_waits = 0;
+    burst_stop = 1'b1;
     clear_bad_tid_now = 1'b0;
     irq_clear_now = '0;
     irq_enable_write_now = 1'b0;
@@ -1183,8 +1503,14 @@ module tb_fmg_regs
     test_byte_strobes();
     $display("pslverr at cycle %0d", cycle);
     test_pslverr();
-    $display("counter_clear_race at cycle %0d", cycle);
-    test_counter_clear_race();
+    $display("counter_drain_edges at cycle %0d", cycle);
+    test_counter_drain_edges();
+    $display("counter_back_to_back at cycle %0d", cycle);
+    test_counter_back_to_back();
+    $display("counter_full_rate at cycle %0d", cycle);
+    test_counter_full_rate();
+    $display("counter_round_positions at cycle %0d", cycle);
+    test_counter_round_positions();
     $display("counters_random at cycle %0d", cycle);
     test_counters_random();
     $display("counter_wrap at cycle %0d", cycle);
@@ -1195,6 +1521,8 @@ module tb_fmg_regs
     test_table_and_build();
     $display("restart_enable_state at cycle %0d", cycle);
     test_restart_enable_state();
+    $display("counter_reset_mid_round at cycle %0d", cycle);
+    test_counter_reset_mid_round();
     $display("reset_and_first_access at cycle %0d", cycle);
     test_reset_and_first_access();
 
