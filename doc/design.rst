@@ -353,15 +353,84 @@ stream is still in the buffer or on the bus, which never delays it while
 Register file
 -------------
 
-The 13 counters of every stream are flops, 13,312 of them at 32 streams.
-We kept them out of RAM for three reasons. STALE takes events from five
-units and FALSE from two, so those groups can need several updates in one
-cycle. APB reads take no wait states and see an event one cycle after it
-happens, so a RAM would need a read port for APB beside the one its
-read-modify-write uses. And one counter group is 1,024 bits, below the
-4,097 bits at which the RAM wrappers use a macro, so it would be built
-from flops anyway unless groups shared a word, and then events of
-different streams in one cycle would collide again.
+The 13 counters of every stream sit in a RAM, one 416-bit word per stream,
+and are brought up to date one stream a cycle. Between two visits the
+events of a stream collect in small pending counts in flops. The earlier
+design gave each of the 416 counters its own 32-bit incrementer, which took
+103,761 of the register file's 120,851 generic cells.
+
+Events arrive on the six count buses, one entry per counter on each bus.
+``COUNTER_SOURCES`` in ``fmg_pkg`` lists the buses that report each counter:
+STALE comes from the scheduler, the fine-timing engine, the window reader,
+the channel estimator and the output buffer, FALSE from the scheduler and
+the fine-timing engine, and every other counter from one unit. The other
+entries are held at zero by their units, and the bound checker fails if one
+is ever set. In every cycle each pending count adds the events of its stream
+and counter, up to five for STALE. A stream is drained every 32 cycles, so
+its pending count must hold 32 cycles of events from all its sources: 6 bits
+for one source, 7 for FALSE and 8 for STALE, 2,592 flops at 32 streams.
+
+A free-running round counter picks the stream to drain. It is reset with
+the block and counts like the scheduler's cycle counter, so stream ``s`` is
+drained whenever the cycle counter is ``s`` modulo 32. With ``t`` the drain
+cycle of stream ``s``:
+
+=========== ==============================================================
+Cycle       Step
+=========== ==============================================================
+t           RAM read of the word of ``s``. The 13 pending counts of ``s``,
+            with this cycle's events added, move to the drain register and
+            restart from zero.
+t + 1       13 adders add the drain register to the word (to zero for a
+            word marked cleared) and write it back. A waiting read takes
+            its counter's sum, and a waiting clear writes zero instead.
+t + 2       ``pready`` high for that access
+=========== ==============================================================
+
+The write of cycle ``t + 1`` is for stream ``s`` while the read in that
+cycle is for ``s + 1``, and ``s`` is read again only in ``t + 32``. So the
+RAM never reads a word in the cycle it is written, and no forwarding is
+needed. The checker asserts this. Slots at or above ``NUM_STREAMS`` are
+idle, and the round keeps its 32 cycles in the 1- and 8-stream builds.
+
+The RAM goes through ``fmg_ram_1r1w``. At 32 streams it holds 13,312 bits,
+which the wrapper tiles from ten ``fakeregfile_32x46`` macros side by side
+(460 bits wide). The 1- and 8-stream builds stay below the wrapper's 4,097
+bits and get flops. RAM contents survive a reset, so a reset sets one
+*cleared* flag per stream instead, and a word with its flag set is read as
+zero until its next write clears the flag.
+
+A counter access is decoded in its setup phase like any other and then
+holds ``pready`` low until the first drain of its stream after the setup
+cycle has served it. That gives 2 to 33 wait states. We need no read port
+for APB, because the drain already reads the word and adds the pending
+counts, so the value it writes back is exactly the value a read returns.
+A clear acts on the same sum, so it discards exactly the events a read in
+that drain would have returned. An address of a stream at or above
+``NUM_STREAMS`` is refused in the setup decode, so it never waits for a
+slot that has no drain. Every other register keeps zero wait states.
+
+The longest paths are the count buses through the stream compares, the
+pending add and the 32-to-1 select into the drain register, and the RAM
+output through one 32-bit add into the RAM write data. Each is one add a
+stage. The interrupt bits still take a registered OR of each counter's
+valid bits, so IRQ_STATUS sees an event one cycle after its bus, as before.
+
+The generic cell counts before and after the change, default build (32
+streams), RAM macros as black boxes:
+
+===================== ======================== ========================
+Unit                  Flop counters            Counters in RAM
+===================== ======================== ========================
+``fmg_regs``          120,851 cells, 16,546    37,750 cells, 5,497
+                      flops, 2 macros          flops, 12 macros
+``fmg_regs_counters`` 103,761 cells, 13,780    20,475 cells, 2,736
+                      flops                    flops, 10 macros
+===================== ======================== ========================
+
+Both were measured with ``syn/area.sh fmg_regs build/area/fmg_regs`` and
+``syn/area.sh fmg_regs_counters build/area/fmg_regs_counters``. The budget
+for ``fmg_regs`` is 40,000 cells.
 
 Restart spacing
 ---------------

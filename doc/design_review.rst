@@ -495,3 +495,64 @@ so, and the README lists it among the known issues.
      - The model follows both, and the expected FRAME records carry
        ``lost``, which the scoreboard checks.
      - ``level_rise``, ``first_sample_far`` and the model's unit tests.
+
+Register file counters in RAM
+-----------------------------
+
+Moving the per-stream counters from flops into a RAM that is drained one
+stream a cycle (design notes, "Register file") was reviewed the same way
+before its RTL was written. Its rows are numbered R9.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R9-1
+     - The first draft kept the old clear rule (the counter becomes zero
+       plus the events of the clear's own cycle). The drain only sees the
+       pending count, which already holds every event since the stream's
+       last drain, so that rule could not be built and the events of the
+       cycles before the clear would have been kept.
+     - high
+     - A clear acts in its drain cycle and discards every event up to and
+       including that cycle, exactly what a read in that drain returns.
+       Events from the next cycle on count.
+     - Register unit test ``counter_drain_edges`` (events in the cycle
+       before the drain, in it and after it, for reads and clears of every
+       counter) and ``counter_round_positions``, and
+       ``formal/regs_counters`` (a clear discards exactly the events up to
+       its drain).
+   * - R9-2
+     - A counter access to a stream at or above ``NUM_STREAMS`` waited for
+       a drain slot that never comes, so the APB bus hung.
+     - high
+     - Such an access is refused in the setup decode like every other
+       address of a missing stream, with ``pslverr`` and no wait states.
+     - Register unit test ``pslverr`` at 1 and 8 streams (reads and writes
+       of a missing stream's counter, zero wait states checked), and the
+       checker's bound of 33 wait states.
+   * - R9-3
+     - In the 1-stream build the stream index of the RAM address and the
+       pending select had zero width.
+     - low
+     - Every stream index is at least one bit wide.
+     - ``make lint`` (Verilator and slang at 1 stream) and the register
+       unit test at 1 stream.
+
+The review also worked these cases through the design and found them
+correct, and the register unit test runs each of them at 1, 8 and 32
+streams: five STALE events for one stream in one cycle and every source
+of every counter reporting one stream in every cycle for three rounds
+(pending counts of 6, 7 and 8 bits at their largest, ``counter_full_rate``),
+an event in the drain cycle and in the cycle after it
+(``counter_drain_edges``), back-to-back reads of two counters of one
+stream (30 wait states for the second) and of different streams
+(``counter_back_to_back``), a read set up in its stream's drain cycle (33
+wait states, ``counter_round_positions``), a global reset in mid-round with
+an access in the first cycle after it (``counter_reset_mid_round``), and
+counter wrap (``counter_wrap``).

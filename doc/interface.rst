@@ -51,7 +51,7 @@ Port              Dir   Width      Use
 ``pstrb``         in    4
 ``pprot``         in    3          ignored
 ``prdata``        out   32
-``pready``        out   1          high outside reset, no wait states
+``pready``        out   1          low in reset and while a counter access waits
 ``pslverr``       out   1          see the register rules
 ``irq``           out   1          level, ``IRQ_STATUS & IRQ_ENABLE`` non-zero
 ================= ===== ========== ==========================================
@@ -768,17 +768,21 @@ order.
 Registers
 ---------
 
-APB4 accesses take no wait states. ``pslverr`` is returned, and the access
-has no effect, for an unmapped address, a write to a read-only register, a
-per-stream address of a stream at or above ``NUM_STREAMS``, a preamble table
-write or BUILD while STATUS.IDLE is clear, a table write with ``pstrb``
-other than 0xF, and an address that is not a multiple of 4. Other writes
-update only the byte lanes that ``pstrb`` enables. Write-one and
-write-one-to-clear bits act in the enabled lanes only, and a counter or
-BAD_TID clear acts when any lane is enabled. Read data is taken in the
-setup phase of the access. An event reaches its counter and IRQ_STATUS bit
-one cycle after it happens, and a new event wins over a write-one-to-clear
-of the same bit in the same cycle.
+APB4 accesses take no wait states, except a read or write of a per-stream
+COUNTER, which waits for its stream's counters to be drained (Counters,
+below). ``pslverr`` is returned, and the access has no effect, for an
+unmapped address, a write to a read-only register, a per-stream address of
+a stream at or above ``NUM_STREAMS``, a preamble table write or BUILD while
+STATUS.IDLE is clear, a table write with ``pstrb`` other than 0xF, and an
+address that is not a multiple of 4. These accesses take no wait states,
+also at a COUNTER address. Other writes update only the byte lanes that
+``pstrb`` enables. Write-one and write-one-to-clear bits act in the enabled
+lanes only, and a counter or BAD_TID clear acts when any lane is enabled.
+Read data of every register but the counters is taken in the setup phase of
+the access. An event happens in the cycle in which its unit reports it to
+the register file. It reaches its IRQ_STATUS bit and BAD_TID one cycle
+later, and a new event wins over a write-one-to-clear of the same bit in
+the same cycle.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -856,6 +860,27 @@ c     Name         Counts
 12    FLUSHED      queued samples discarded on disable
 ===== ============ ==========================================================
 
+The counters are kept in a RAM and brought up to date one stream a cycle.
+Stream ``s`` is *drained* in every cycle in which the cycle counter is
+``s`` modulo 32, and in no other cycle. A counter access of stream ``s``
+whose setup phase is in cycle ``S`` is served by the first drain of ``s``
+in a cycle ``t`` after ``S`` (``S + 1 <= t <= S + 32``). ``pready`` is low
+until cycle ``t + 2``, in which the access completes, so the access takes
+``t - S + 1`` wait states, 2 to 33.
+
+* A read returns every event of the counter up to and including cycle
+  ``t``, since the last clear or reset.
+* A write with any lane enabled clears the counter. Every event up to and
+  including cycle ``t`` is discarded, and events from cycle ``t + 1`` on
+  count.
+* A write with no lane enabled waits the same way and changes nothing.
+
+For example, a read of a counter of stream 5 set up where the cycle counter
+is 36 is served by the drain in cycle 37 and takes 2 wait states. Set up
+one cycle later it waits for the drain in cycle 69 and takes 33. A second
+access to the same stream right after the first completes is set up three
+cycles after the drain and takes 30 wait states.
+
 FRAMES and SYMBOLS count what left the block. A FRAME counts when its
 header beat is accepted by the sink, and a SYMBOL record when its last data
 beat is. A SYMBOL record dropped for a full buffer counts in ``DROPPED``
@@ -901,7 +926,9 @@ every counter to zero, every queue and the output to empty. RAM contents
 are never used before they are written again. While ``rst_n`` is low, and
 for the two cycles after it rises, input beats are ignored, ``pready`` and
 ``m_axis_tvalid`` are low, and ``irq`` is low. An APB access in the first
-cycle after that completes normally.
+cycle after that completes normally. That cycle is cycle 0 of the cycle
+counter, so a counter access of stream 0 set up in it takes 33 wait states
+and one of stream 1 takes 2.
 
 Requests that meet
 ------------------
@@ -909,7 +936,9 @@ Requests that meet
 =============================================== ===========================================================
 Requests                                        Outcome
 =============================================== ===========================================================
-counter clear and increment in the same cycle   the counter becomes the increments of that cycle
+counter clear and events of its counter         events up to and including the clear's drain cycle are discarded, later ones count
+counter read and events of its counter          events up to and including the read's drain cycle are read, later ones are left
+counter access of stream ``s >= NUM_STREAMS``   ``pslverr`` with no wait states
 register write and the stream entering search   the copy takes the old value; the write applies at the next search
 restart and a queued job of the stream          the job is discarded when taken (``STALE``), no decision
 restart and a decision in flight                the decision is discarded (``STALE``), the stream stays in SEARCH

@@ -134,8 +134,10 @@ the history's read-hold change (`make synth SYN_TOP=<unit>`).
 
 The ingress hold figure is one path from a flop straight into its FIFO
 macro's write data (48 ps clock-to-output against the macro's 50 ps hold).
-Its layout repairs it (+0.8 ps). The register file's counters are 105,017
-of its cells.
+Its layout repairs it (+0.8 ps). The `fmg_regs` row was synthesized with
+the counters still in flops (105,017 of its cells). With the counters in a
+RAM it is 37,750 generic cells (`syn/area.sh fmg_regs build/area/fmg_regs`),
+and it has not been through the flow since.
 
 ### Area examined
 
@@ -147,7 +149,7 @@ A generic yosys count (default build, macros as black boxes, `synth -flatten
 | `fmg_history` | 68,105 to 49,649 | 17,307 to 8,083 | the RAM wrapper's read hold | removed in its eight banks, which take every read in the next cycle (also in the FFT's reorder banks) |
 | `fmg_fine_timing` | 421,194 | 30,465 | NCO sine tables, far window (304 x 34 bits), 232-lag accumulators | the NCO lanes read each 8-kbit table half once (about 40% less table logic) and the far accumulators are 24 bits. The far window and accumulators are read in parallel every cycle, so they stay in flops |
 | `fmg_chan_est` | 141,736 | 12,565 | per-stream and queue arrays | none. Each array is under the 4,096 bits at which a macro pays |
-| `fmg_regs` | 120,851 | 16,546 | per-stream registers, counters | none. The per-stream registers drive every stream's configuration in parallel, and the counters stay in flops (`doc/design.rst`, "Register file") |
+| `fmg_regs` | 120,851 to 37,750 | 16,546 to 5,497 | per-stream registers, counters | the counters moved to a RAM that is drained one stream a cycle, ten register-file macros at 32 streams (design notes, "Register file"). The per-stream registers drive every stream's configuration in parallel, so they stay in flops |
 | `fmg_correlator` | 76,102 | 6,637 | RAM use, arrays | none found worth changing |
 
 `fmg_out_buf`'s pending FRAME headers (4,928 bits) stay in flops because
