@@ -220,6 +220,7 @@ module fmg_regs
   logic                              ready_q;
   logic                              captured_q;
   logic                              counter_access;
+  logic                              counter_waiting;
   logic                              counter_done_q;
   access_t                           access;
   access_t                           access_q;
@@ -416,7 +417,8 @@ module fmg_regs
   // that sets ready_q, so it completes normally.
   assign table_read = access_q.target == TARGET_TABLE && !access_q.write;
   assign counter_access = captured_q && access_q.target == TARGET_COUNTER;
-  assign pready = ready_q && !(counter_access && !counter_done_q);
+  assign counter_waiting = counter_access && !counter_done_q;
+  assign pready = ready_q && !counter_waiting;
   assign pslverr = captured_q && (access_q.error || (access_q.needs_idle && !idle_q));
   assign prdata = table_read ? table_read_data : read_data_q;
   assign transfer_done = psel && penable && pready;
@@ -652,7 +654,7 @@ module fmg_regs
       .clk             (clk),
       .rst_n           (rst_n),
       .count_bus       (count_bus),
-      .access_valid    (counter_access && !counter_done_q),
+      .access_valid    (counter_waiting),
       .access_stream   (access_q.stream),
       .access_counter  (access_q.counter),
       .access_clear    (counter_clear),
