@@ -29,7 +29,7 @@ Testbench                  Builds                  Covers
 ``tb_fmg_chan_rotate``     fixed                   the rotation CORDIC bit-exact against ``rotate_vectors.py``
 ``tb_fmg_chan_pilot``      4 streams               tracker ``busy`` from each start to its done, one done a start, a window of zeros
 ``tb_fmg_out_buf``         32 streams              record FIFO, drops, FRAME release order, backpressure
-``tb_fmg_regs``            1, 8, 32 streams        register map, access errors, counters, interrupts, preamble table
+``tb_fmg_regs``            1, 8, 32 streams        register map, access errors, counter drains and wait states, interrupts, preamble table
 ``tb_fmg_ram``             fixed                   both RAM wrappers built with the ASAP7 macros against their behavioural builds
 ========================== ======================= ==================================================================================
 
