@@ -2,10 +2,11 @@
 //
 // Each sample is rotated by exp(-j 2 pi phase / 2^24), where the phase is the
 // product of the increment and the sample offset, so a lane keeps no state
-// and can take samples of any stream in any order. The sine comes from a
-// quarter-wave table sampled at the middle of each step and is corrected to
-// first order with the remaining phase, which keeps the rotation accurate to
-// the full 24-bit phase.
+// and can take samples of any stream in any order. A 256-entry octant table
+// gives the cosine and sine at the middle of each step, and we correct both
+// to first order with the remaining phase. Three multiplies then rotate the
+// sample within the quadrant, and the quarter turns are made at the output by
+// choosing the operands of the last subtraction.
 module fmg_nco_lane
   import fmg_pkg::*;
 (
@@ -20,83 +21,106 @@ module fmg_nco_lane
 );
 
   localparam int unsigned SPLIT_W = PHASE_W / 2;
-  localparam int unsigned TABLE_W = 10;
-  localparam int unsigned FRACTION_W = PHASE_W - 2 - TABLE_W;
-  localparam int unsigned AMP_W = 16;
-  localparam int unsigned DELTA_W = 17;
-  localparam int unsigned CORRECTION_W = 10;
+  localparam int unsigned TABLE_INDEX_W = 8;
+  localparam int unsigned FRACTION_W = PHASE_W - 3 - TABLE_INDEX_W;
+  localparam int unsigned STEP_DROP = 2;
+  localparam int unsigned STEP_W = FRACTION_W - STEP_DROP;
   localparam int unsigned COEFF_W = 18;
-  localparam int unsigned ROTATED_W = SAMPLE_W_MAX + 1;
-  localparam int unsigned PRODUCT_W = ROTATED_W + COEFF_W + 1;
-  localparam int unsigned OUT_SHIFT = 17;
+  localparam int unsigned SLOPE_W = 10;
+  localparam int unsigned STEP_PRODUCT_W = STEP_W + SLOPE_W + 2;
+  localparam int unsigned STEP_SHIFT = 12;
+  localparam int unsigned CORRECTION_W = 10;
+  localparam int unsigned DIFF_W = COEFF_W + 1;
+  localparam int unsigned PAIR_W = SAMPLE_W_MAX + 1;
+  localparam int unsigned PRODUCT_W = PAIR_W + COEFF_W + 1;
+  localparam int unsigned TERM_DROP = 10;
+  localparam int unsigned TERM_W = PRODUCT_W - TERM_DROP;
+  localparam int unsigned OUT_SHIFT = COEFF_W - TERM_DROP;
+  localparam int unsigned SCALED_W = TERM_W + 1 - OUT_SHIFT;
 
-  // 2 pi * 2^14, turns a fraction step of 2^-24 turn into 2^-26 rad after >> 12
-  localparam logic signed [COEFF_W-1:0] TWO_PI = COEFF_W'(102944);
-  localparam logic signed [COEFF_W-1:0] COEFF_MAX = COEFF_W'((1 << (COEFF_W - 1)) - 1);
-  localparam logic signed [PRODUCT_W-1:0] ROUND_HALF = PRODUCT_W'(1) <<< (OUT_SHIFT - 1);
-  localparam logic signed [PRODUCT_W-OUT_SHIFT-1:0] OUT_MAX = (PRODUCT_W - OUT_SHIFT)'(32767);
-  localparam logic signed [PRODUCT_W-OUT_SHIFT-1:0] OUT_MIN = -(PRODUCT_W - OUT_SHIFT)'(32768);
+  localparam logic signed [TERM_W:0] ROUND_HALF = (TERM_W + 1)'(1) <<< (OUT_SHIFT - 1);
+  localparam logic signed [SCALED_W-1:0] OUT_MAX = SCALED_W'(32767);
+  localparam logic signed [SCALED_W-1:0] OUT_MIN = -SCALED_W'(32768);
 
-  logic        [          NCO_LATENCY:1] valid_q;
+  typedef enum logic [1:0] {
+    QUARTER_0 = 2'd0,
+    QUARTER_1 = 2'd1,
+    QUARTER_2 = 2'd2,
+    QUARTER_3 = 2'd3
+  } quarter_e;
 
-  logic        [            PHASE_W-1:0] phase_low;
-  logic        [            SPLIT_W-1:0] phase_high;
-  logic        [            PHASE_W-1:0] phase_low_q1;
-  logic        [            SPLIT_W-1:0] phase_high_q1;
-  cplx16_t                               sample_q1;
+  logic        [      NCO_LATENCY:1] valid_q;
 
-  logic        [            SPLIT_W-1:0] phase_upper;
-  logic signed [         FRACTION_W-1:0] fraction;
+  // The two lowest bits are below the kept residual phase
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [        PHASE_W-1:0] phase_low;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [        SPLIT_W-1:0] phase_high;
+  logic        [PHASE_W-1:STEP_DROP] phase_low_q1;
+  logic        [        SPLIT_W-1:0] phase_high_q1;
+  cplx16_t                           sample_q1;
+
+  logic        [        SPLIT_W-1:0] phase_upper;
+  logic                              upper_octant;
+  logic        [  TABLE_INDEX_W-1:0] table_index;
+  logic        [        COEFF_W-1:0] table_cosine;
+  logic        [        COEFF_W-1:0] table_sine;
+  logic        [        SLOPE_W-1:0] table_cosine_slope;
+  logic        [        SLOPE_W-1:0] table_sine_slope;
+  quarter_e                          quarter_q2;
+  logic signed [         STEP_W-1:0] step_q2;
+  logic        [        COEFF_W-1:0] cosine_q2;
+  logic        [        COEFF_W-1:0] sine_q2;
+  logic        [        SLOPE_W-1:0] cosine_slope_q2;
+  logic        [        SLOPE_W-1:0] sine_slope_q2;
+  cplx16_t                           sample_q2;
+
   // Only the kept slices of these are used
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [ FRACTION_W+COEFF_W-1:0] delta_full;
+  logic signed [ STEP_PRODUCT_W-1:0] cosine_step_product;
+  logic signed [ STEP_PRODUCT_W-1:0] sine_step_product;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                  upper_half;
-  logic        [            TABLE_W-2:0] low_index;
-  logic        [            TABLE_W-2:0] high_index;
-  logic        [              AMP_W-1:0] rom_low;
-  logic        [              AMP_W-1:0] rom_high;
-  logic        [              AMP_W-1:0] rom_sin;
-  logic        [              AMP_W-1:0] rom_cos;
-  logic        [                    1:0] quadrant_q2;
-  logic        [              AMP_W-1:0] sin_mag_q2;
-  logic        [              AMP_W-1:0] cos_mag_q2;
-  logic signed [            DELTA_W-1:0] delta_q2;
-  cplx16_t                               sample_q2;
+  quarter_e                          quarter_q3;
+  logic        [        COEFF_W-1:0] cosine_q3;
+  logic        [        COEFF_W-1:0] sine_q3;
+  logic signed [         DIFF_W-1:0] base_diff_q3;
+  logic signed [   CORRECTION_W-1:0] cosine_correction_q3;
+  logic signed [   CORRECTION_W-1:0] sine_correction_q3;
+  cplx16_t                           sample_q3;
+
+  // The top bit only feeds the range assertion
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [          COEFF_W:0] cosine_sum;
+  logic signed [          COEFF_W:0] sine_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  quarter_e                          quarter_q4;
+  logic        [        COEFF_W-1:0] cosine_q4;
+  logic        [        COEFF_W-1:0] sine_q4;
+  logic signed [         DIFF_W-1:0] diff_q4;
+  logic signed [         PAIR_W-1:0] pair_sum_q4;
+  logic signed [         PAIR_W-1:0] pair_diff_q4;
+  logic signed [   SAMPLE_W_MAX-1:0] sample_im_q4;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [    DELTA_W+AMP_W+1-1:0] delta_sin;
-  logic signed [    DELTA_W+AMP_W+1-1:0] delta_cos;
+  logic signed [      PRODUCT_W-1:0] cosine_product;
+  logic signed [      PRODUCT_W-1:0] sine_product;
+  logic signed [      PRODUCT_W-1:0] diff_product;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [          ROTATED_W-1:0] sample_re;
-  logic signed [          ROTATED_W-1:0] sample_im;
-  logic        [              AMP_W-1:0] sin_mag_q3;
-  logic        [              AMP_W-1:0] cos_mag_q3;
-  logic signed [       CORRECTION_W-1:0] correction_sin_q3;
-  logic signed [       CORRECTION_W-1:0] correction_cos_q3;
-  logic signed [          ROTATED_W-1:0] rotated_re_q3;
-  logic signed [          ROTATED_W-1:0] rotated_im_q3;
+  quarter_e                          quarter_q5;
+  logic signed [         TERM_W-1:0] cosine_term_q5;
+  logic signed [         TERM_W-1:0] sine_term_q5;
+  logic signed [         TERM_W-1:0] diff_term_q5;
 
-  logic signed [            COEFF_W+1:0] cos_sum;
-  logic signed [            COEFF_W+1:0] sin_sum;
-  logic signed [            COEFF_W+1:0] cos_half;
-  logic signed [            COEFF_W+1:0] sin_half;
-  logic signed [            COEFF_W-1:0] cos_q4;
-  logic signed [            COEFF_W-1:0] sin_q4;
-  logic signed [          ROTATED_W-1:0] rotated_re_q4;
-  logic signed [          ROTATED_W-1:0] rotated_im_q4;
-
-  logic signed [          PRODUCT_W-1:0] re_cos_q5;
-  logic signed [          PRODUCT_W-1:0] im_sin_q5;
-  logic signed [          PRODUCT_W-1:0] im_cos_q5;
-  logic signed [          PRODUCT_W-1:0] re_sin_q5;
-
+  logic signed [         TERM_W-1:0] plus_re;
+  logic signed [         TERM_W-1:0] minus_re;
+  logic signed [         TERM_W-1:0] plus_im;
+  logic signed [         TERM_W-1:0] minus_im;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [          PRODUCT_W-1:0] sum_re;
-  logic signed [          PRODUCT_W-1:0] sum_im;
+  logic signed [           TERM_W:0] sum_re;
+  logic signed [           TERM_W:0] sum_im;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [PRODUCT_W-OUT_SHIFT-1:0] scaled_re;
-  logic signed [PRODUCT_W-OUT_SHIFT-1:0] scaled_im;
+  logic signed [       SCALED_W-1:0] scaled_re;
+  logic signed [       SCALED_W-1:0] scaled_im;
 
   // The datapath below has exactly six stages
   if (NCO_LATENCY != 6) begin : g_latency_check
@@ -122,114 +146,127 @@ module fmg_nco_lane
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      phase_low_q1  <= phase_low;
+      phase_low_q1  <= phase_low[PHASE_W-1:STEP_DROP];
       phase_high_q1 <= phase_high;
       sample_q1     <= in_sample;
     end
   end
 
-  // Stage 2: table lookup and residual angle
-  assign phase_upper = phase_low_q1[PHASE_W-1:SPLIT_W] + phase_high_q1;
-  assign fraction = {~phase_low_q1[FRACTION_W-1], phase_low_q1[FRACTION_W-2:0]};
-  assign delta_full = fraction * TWO_PI;
-
-  // The table is sampled at step centres, so the cosine of entry i is entry
-  // 1023 - i. One of the two always lies below entry 512, so a lane reads
-  // each half of the table once and swaps the answers in the upper half.
-  assign upper_half = phase_upper[TABLE_W-1];
-  assign low_index = phase_upper[TABLE_W-2:0] ^ {(TABLE_W - 1) {upper_half}};
-  assign high_index = ~low_index;
+  // Stage 2: octant table
+  // The table covers the first octant. In the second one we read the mirror
+  // entry and swap cosine and sine, and the residual phase stays as it is
+  // because the mirrored steps are centred on the same points.
+  assign phase_upper  = phase_low_q1[PHASE_W-1:SPLIT_W] + phase_high_q1;
+  assign upper_octant = phase_upper[SPLIT_W-3];
+  assign table_index  = phase_upper[SPLIT_W-4-:TABLE_INDEX_W] ^ {TABLE_INDEX_W{upper_octant}};
 
   fmg_sine_rom u_rom (
-      .low_index     (low_index),
-      .low_amplitude (rom_low),
-      .high_index    (high_index),
-      .high_amplitude(rom_high)
+      .index       (table_index),
+      .cosine      (table_cosine),
+      .sine        (table_sine),
+      .cosine_slope(table_cosine_slope),
+      .sine_slope  (table_sine_slope)
   );
-
-  assign rom_sin = upper_half ? rom_high : rom_low;
-  assign rom_cos = upper_half ? rom_low : rom_high;
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      quadrant_q2 <= phase_upper[SPLIT_W-1:TABLE_W];
-      sin_mag_q2  <= rom_sin;
-      cos_mag_q2  <= rom_cos;
-      delta_q2    <= delta_full[FRACTION_W+:DELTA_W];
-      sample_q2   <= sample_q1;
+      quarter_q2      <= quarter_e'(phase_upper[SPLIT_W-1-:2]);
+      step_q2         <= {~phase_upper[0], phase_low_q1[SPLIT_W-1:STEP_DROP]};
+      cosine_q2       <= upper_octant ? table_sine : table_cosine;
+      sine_q2         <= upper_octant ? table_cosine : table_sine;
+      cosine_slope_q2 <= upper_octant ? table_sine_slope : table_cosine_slope;
+      sine_slope_q2   <= upper_octant ? table_cosine_slope : table_sine_slope;
+      sample_q2       <= sample_q1;
     end
   end
 
-  // Stage 3: first-order corrections and quadrant rotation
-  assign delta_sin = delta_q2 * $signed({1'b0, sin_mag_q2});
-  assign delta_cos = delta_q2 * $signed({1'b0, cos_mag_q2});
+  // Stage 3: first-order corrections
+  // The step is the residual phase less half its LSB, so appending a one
+  // centres it and inverting it negates it exactly.
+  assign cosine_step_product = $signed({step_q2, 1'b1}) * $signed({1'b0, cosine_slope_q2});
+  assign sine_step_product   = $signed({~step_q2, 1'b1}) * $signed({1'b0, sine_slope_q2});
 
+  always_ff @(posedge clk) begin
+    if (valid_q[2]) begin
+      quarter_q3           <= quarter_q2;
+      cosine_q3            <= cosine_q2;
+      sine_q3              <= sine_q2;
+      base_diff_q3         <= $signed({1'b0, cosine_q2}) - $signed({1'b0, sine_q2});
+      cosine_correction_q3 <= cosine_step_product[STEP_SHIFT+:CORRECTION_W];
+      sine_correction_q3   <= sine_step_product[STEP_SHIFT+:CORRECTION_W];
+      sample_q3            <= sample_q2;
+    end
+  end
+
+  // Stage 4: coefficients and sample pairs
+  // The table generator checks that both sums stay inside COEFF_W bits.
+  assign cosine_sum = $signed({1'b0, cosine_q3}) + (COEFF_W + 1)'(sine_correction_q3);
+  assign sine_sum   = $signed({1'b0, sine_q3}) + (COEFF_W + 1)'(cosine_correction_q3);
+
+  always_ff @(posedge clk) begin
+    if (valid_q[3]) begin
+      quarter_q4   <= quarter_q3;
+      cosine_q4    <= cosine_sum[COEFF_W-1:0];
+      sine_q4      <= sine_sum[COEFF_W-1:0];
+      diff_q4      <= base_diff_q3 + DIFF_W'(sine_correction_q3) - DIFF_W'(cosine_correction_q3);
+      pair_sum_q4  <= PAIR_W'(sample_q3.re) + PAIR_W'(sample_q3.im);
+      pair_diff_q4 <= PAIR_W'(sample_q3.re) - PAIR_W'(sample_q3.im);
+      sample_im_q4 <= sample_q3.im;
+    end
+  end
+
+  // Stage 5: three products of (re + j im)(cos - j sin)
+  // re cos + im sin = cos (re + im) - im (cos - sin), and
+  // im cos - re sin = im (cos - sin) - sin (re - im).
+  assign cosine_product = pair_sum_q4 * $signed({1'b0, cosine_q4});
+  assign sine_product   = pair_diff_q4 * $signed({1'b0, sine_q4});
+  assign diff_product   = sample_im_q4 * diff_q4;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[4]) begin
+      quarter_q5     <= quarter_q4;
+      cosine_term_q5 <= cosine_product[PRODUCT_W-1:TERM_DROP];
+      sine_term_q5   <= sine_product[PRODUCT_W-1:TERM_DROP];
+      diff_term_q5   <= diff_product[PRODUCT_W-1:TERM_DROP];
+    end
+  end
+
+  // Stage 6: quarter turn, rounding and saturation
+  // A quarter turn swaps the outputs and negates one, and each output is a
+  // difference of two terms, so negating it only swaps the operands.
   always_comb begin
-    unique case (quadrant_q2)
-      2'd0: begin
-        sample_re = ROTATED_W'(sample_q2.re);
-        sample_im = ROTATED_W'(sample_q2.im);
+    unique case (quarter_q5)
+      QUARTER_0: begin
+        plus_re  = cosine_term_q5;
+        minus_re = diff_term_q5;
+        plus_im  = diff_term_q5;
+        minus_im = sine_term_q5;
       end
-      2'd1: begin
-        sample_re = ROTATED_W'(sample_q2.im);
-        sample_im = -ROTATED_W'(sample_q2.re);
+      QUARTER_1: begin
+        plus_re  = diff_term_q5;
+        minus_re = sine_term_q5;
+        plus_im  = diff_term_q5;
+        minus_im = cosine_term_q5;
       end
-      2'd2: begin
-        sample_re = -ROTATED_W'(sample_q2.re);
-        sample_im = -ROTATED_W'(sample_q2.im);
+      QUARTER_2: begin
+        plus_re  = diff_term_q5;
+        minus_re = cosine_term_q5;
+        plus_im  = sine_term_q5;
+        minus_im = diff_term_q5;
       end
       default: begin
-        sample_re = -ROTATED_W'(sample_q2.im);
-        sample_im = ROTATED_W'(sample_q2.re);
+        plus_re  = sine_term_q5;
+        minus_re = diff_term_q5;
+        plus_im  = cosine_term_q5;
+        minus_im = diff_term_q5;
       end
     endcase
   end
 
-  always_ff @(posedge clk) begin
-    if (valid_q[2]) begin
-      sin_mag_q3        <= sin_mag_q2;
-      cos_mag_q3        <= cos_mag_q2;
-      correction_sin_q3 <= delta_sin[24+:CORRECTION_W];
-      correction_cos_q3 <= delta_cos[24+:CORRECTION_W];
-      rotated_re_q3     <= sample_re;
-      rotated_im_q3     <= sample_im;
-    end
-  end
-
-  // Stage 4: coefficients in units of 2^-17
-  assign cos_sum = $signed(
-      {2'b00, cos_mag_q3, 2'b00}
-  ) - (COEFF_W + 2)'(correction_sin_q3) + (COEFF_W + 2)'(1);
-  assign sin_sum = $signed(
-      {2'b00, sin_mag_q3, 2'b00}
-  ) + (COEFF_W + 2)'(correction_cos_q3) + (COEFF_W + 2)'(1);
-  assign cos_half = cos_sum >>> 1;
-  assign sin_half = sin_sum >>> 1;
-
-  always_ff @(posedge clk) begin
-    if (valid_q[3]) begin
-      cos_q4        <= (cos_half > (COEFF_W + 2)'(COEFF_MAX)) ? COEFF_MAX : cos_half[COEFF_W-1:0];
-      sin_q4        <= (sin_half > (COEFF_W + 2)'(COEFF_MAX)) ? COEFF_MAX : sin_half[COEFF_W-1:0];
-      rotated_re_q4 <= rotated_re_q3;
-      rotated_im_q4 <= rotated_im_q3;
-    end
-  end
-
-  // Stage 5: products of (re + j im)(cos - j sin)
-  always_ff @(posedge clk) begin
-    if (valid_q[4]) begin
-      re_cos_q5 <= rotated_re_q4 * cos_q4 + ROUND_HALF;
-      im_sin_q5 <= rotated_im_q4 * sin_q4;
-      im_cos_q5 <= rotated_im_q4 * cos_q4 + ROUND_HALF;
-      re_sin_q5 <= rotated_re_q4 * sin_q4;
-    end
-  end
-
-  // Stage 6: sums, rounding and saturation
-  assign sum_re    = re_cos_q5 + im_sin_q5;
-  assign sum_im    = im_cos_q5 - re_sin_q5;
-  assign scaled_re = sum_re[PRODUCT_W-1:OUT_SHIFT];
-  assign scaled_im = sum_im[PRODUCT_W-1:OUT_SHIFT];
+  assign sum_re    = (TERM_W + 1)'(plus_re) - (TERM_W + 1)'(minus_re) + ROUND_HALF;
+  assign sum_im    = (TERM_W + 1)'(plus_im) - (TERM_W + 1)'(minus_im) + ROUND_HALF;
+  assign scaled_re = sum_re[TERM_W:OUT_SHIFT];
+  assign scaled_im = sum_im[TERM_W:OUT_SHIFT];
 
   always_ff @(posedge clk) begin
     if (valid_q[5]) begin

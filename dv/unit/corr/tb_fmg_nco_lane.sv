@@ -2,10 +2,11 @@
 module tb_fmg_nco_lane;
   import fmg_pkg::*;
 
-  localparam int unsigned NUM_SAMPLES = 20000;
-  localparam int unsigned WATCHDOG = 200000;
+  localparam int unsigned NUM_SAMPLES = 400000;
+  localparam int unsigned SWEEP_W = 16;
+  localparam int unsigned WATCHDOG = 2000000;
   localparam real PI = 3.14159265358979323846;
-  localparam int MAX_ERROR = 2;
+  localparam int MAX_ERROR = 1;
 
   logic                      clk;
   logic                      rst_n;
@@ -21,14 +22,17 @@ module tb_fmg_nco_lane;
   typedef struct {
     int re;
     int im;
+    real exact_re;
+    real exact_im;
     int unsigned due;
   } expect_t;
 
-  expect_t     pending [$];
+  expect_t     pending     [$];
   int unsigned cycle;
   int unsigned checked;
   int unsigned errors;
   int          worst;
+  real         worst_exact;
   string       failure;
 
   fmg_nco_lane dut (
@@ -56,8 +60,18 @@ module tb_fmg_nco_lane;
     return int'(rounded);
   endfunction
 
+  function automatic real saturate(real value);
+    if (value > 32767.0) return 32767.0;
+    if (value < -32768.0) return -32768.0;
+    return value;
+  endfunction
+
   function automatic int abs_int(int value);
     return (value < 0) ? -value : value;
+  endfunction
+
+  function automatic real abs_real(real value);
+    return (value < 0.0) ? -value : value;
   endfunction
 
   // Exact model
@@ -70,8 +84,10 @@ module tb_fmg_nco_lane;
     product = longint'(increment) * longint'(offset);
     phase = product & ((64'd1 << PHASE_W) - 1);
     angle = 2.0 * PI * real'(phase) / real'(64'd1 << PHASE_W);
-    item.re = saturate_round(real'(sample.re) * $cos(angle) + real'(sample.im) * $sin(angle));
-    item.im = saturate_round(real'(sample.im) * $cos(angle) - real'(sample.re) * $sin(angle));
+    item.exact_re = real'(sample.re) * $cos(angle) + real'(sample.im) * $sin(angle);
+    item.exact_im = real'(sample.im) * $cos(angle) - real'(sample.re) * $sin(angle);
+    item.re = saturate_round(item.exact_re);
+    item.im = saturate_round(item.exact_im);
     item.due = cycle + NCO_LATENCY + 1;
     pending.push_back(item);
   endtask
@@ -109,6 +125,14 @@ module tb_fmg_nco_lane;
     return sample;
   endfunction
 
+  function automatic cplx16_t corner_sample(int unsigned i);
+    cplx16_t sample;
+    if (i % 5 == 4) return random_sample(0);
+    sample.re = i[0] ? 16'sh8000 : 16'sh7fff;
+    sample.im = i[1] ? 16'sh8000 : 16'sh7fff;
+    return sample;
+  endfunction
+
   // Output check
   task automatic check_output();
     expect_t item;
@@ -128,6 +152,10 @@ module tb_fmg_nco_lane;
     end
     if (error_re > worst) worst = error_re;
     if (error_im > worst) worst = error_im;
+    if (abs_real(real'(out_re) - saturate(item.exact_re)) > worst_exact)
+      worst_exact = abs_real(real'(out_re) - saturate(item.exact_re));
+    if (abs_real(real'(out_im) - saturate(item.exact_im)) > worst_exact)
+      worst_exact = abs_real(real'(out_im) - saturate(item.exact_im));
     if (error_re > MAX_ERROR || error_im > MAX_ERROR) begin
       failure =
           $sformatf("got %0d,%0d expected %0d,%0d", int'(out_re), int'(out_im), item.re, item.im);
@@ -154,6 +182,7 @@ module tb_fmg_nco_lane;
     checked      = 0;
     errors       = 0;
     worst        = 0;
+    worst_exact  = 0.0;
     rst_n        = 1'b0;
     in_valid     = 1'b0;
     in_sample    = '0;
@@ -197,12 +226,21 @@ module tb_fmg_nco_lane;
       end
     end
 
+    // Every phase step of 2^-16 turn, mostly on full-scale corners
+    for (int unsigned i = 0; i < (1 << SWEEP_W); i++) begin
+      logic [PHASE_W-1:0] phase;
+      phase = {SWEEP_W'(i), (PHASE_W - SWEEP_W)'($urandom)};
+      drive(corner_sample(i), phase, 16'd1);
+    end
+
     repeat (NCO_LATENCY + 4) idle();
     if (pending.size() != 0) begin
       failure = $sformatf("%0d outputs missing", pending.size());
       errors++;
     end
-    $display("nco lane: %0d samples, worst error %0d LSB", checked, worst);
+    $display(
+        "nco lane: %0d samples, worst error %0d LSB against the rounded rotation, %.3f LSB against the exact one",
+        checked, worst, worst_exact);
     if (checked == 0) begin
       failure = "no output checked";
       errors++;
