@@ -97,12 +97,51 @@ multiplies of mantissas.
 The CFO unit holds a queue with room for a job of every stream, because
 streams in adjacent slots can post in adjacent cycles. It launches one job
 a round through a shared 18-iteration CORDIC and adds the lag-64 unwrapping.
-The NCO lane is stateless: it multiplies the increment by the sample's
-offset, looks up a quarter-wave table of 1,024 entries and rotates the
-sample, in six cycles. The cosine of entry ``i`` is entry ``1023 - i``, and
-exactly one of the two lies in the lower half, so a lane reads each 512-entry
-half once and swaps the answers when ``i`` is in the upper half. This saves
-about 40% of the table logic and leaves every output bit as it was.
+
+The NCO lane is stateless. It multiplies the increment by the sample's
+offset and rotates the sample, in six cycles. Of the 24-bit phase, the top
+two bits give the quarter turn, the next bit the octant and the next eight
+the entry of a 256-entry table. The table holds the cosine and sine at the
+middle of each step of the first octant, with 18 fraction bits, and in the
+second octant we read the mirror entry and swap the two. The next 11 bits
+correct both values to first order, and the lowest two are dropped. The table also holds each value times
+2 pi at 10 bits, so the corrections are two 12 x 11 multiplies and need no
+2 pi scaling. Rounding the entries and flooring the corrections leave each
+coefficient within 2^-18, which costs at most 0.25 LSB of a full-scale
+sample. The second-order term we leave out, the dropped phase bits, the
+rounded slopes and the truncated products add at most 0.16 LSB. Before its
+final rounding the lane is therefore within 0.41 LSB of the exact rotation,
+and its output within 1 LSB of the rounded exact value. Three multiplies
+then rotate the sample within the quarter:
+
+.. code-block:: text
+
+   re cos + im sin = cos (re + im) - im (cos - sin)
+   im cos - re sin = im (cos - sin) - sin (re - im)
+
+Each output is the difference of two of the three products, so the quarter
+turn only chooses which two each output subtracts and in which order. The
+table generator checks that every corrected coefficient fits its 18 bits,
+and the lane's checker asserts it.
+
+================================================ =========
+Lane figure                                      Value
+================================================ =========
+worst component error against the exact rotation 0.776 LSB
+worst component error against its rounded value  1 LSB
+generic cells (``syn/area.sh fmg_nco_lane``)     13,006
+flops                                            500
+================================================ =========
+
+The errors are over the 465,537 samples of ``dv/unit/corr/run.sh``: random
+phases and samples, and every 1/65,536 of a turn on full-scale corners. The
+lane this replaced (a 1,024-entry table and four rotation multiplies) had
+17,919 cells and 486 flops by the same count, and the same testbench found
+it 1.329 LSB from the exact rotation. Its table was only 1,668 of those
+cells. Most of a lane is multipliers by this count. Measured alone, the
+three rotation products take about 6,000 cells and the phase product about
+1,400, which is why a smaller table alone could not make the lane much
+smaller.
 
 We looked at what limits the residual offset on the model's own target
 frames (about 10,000 each of SUI-3 and mobile SUI-3 at 10 dB). The first

@@ -310,6 +310,12 @@ an origin, so windows read in any order need no running state. A frame's
 windows count ``m`` from the first sample of its section-B window, as given
 under windows, and a fine-timing job from the first sample of its span.
 
+The phase is held to 24 bits, ``p = (8 cfo m) mod 2^24`` in units of
+``2^-24`` turn, with ``m`` below 65,536. Each component of a derotated
+sample is within 1 LSB of the exact rotation ``r exp(-j 2 pi p / 2^24)`` of
+the s2.13 input ``r``, rounded to s2.13 and clamped to -32768 to 32767 LSB.
+This holds for every input, full-scale corners included.
+
 Fine timing
 ~~~~~~~~~~~
 

@@ -180,8 +180,8 @@ the whole engine by sweeping the second job's arrival over 24 cycles
 was added.
 
 The remaining holes are mostly saturation and clamp arms in the fine-timing
-engine and the NCO coefficient clamp. ``build/cov/report.txt.holes``
-lists every one by file and line.
+engine and the NCO coefficient clamp, which the present lane no longer has.
+``build/cov/report.txt.holes`` lists every one by file and line.
 
 Gate-level checks
 -----------------

@@ -23,10 +23,10 @@ export ADDER_MAP_FILE :=
 export ABC_CLOCK_PERIOD_IN_PS = 2353
 
 # Tables and flop arrays that stay in logic may pass the flow's 4096-bit
-# default. The largest are the 8,192-bit halves of each NCO lane's sine
-# table. The output buffer's FRAME header slots (4,928 bits) are read in
-# parallel, so they stay in flops too. Every RAM above 4096 bits goes to a
-# macro through fmg_ram_sp or fmg_ram_1r1w.
+# default. The output buffer's FRAME header slots (4,928 bits) are read in
+# parallel, so they stay in flops, and each NCO lane's table has two
+# 4,608-bit columns. Every RAM above 4096 bits goes to a macro through
+# fmg_ram_sp or fmg_ram_1r1w.
 export SYNTH_MEMORY_MAX_BITS ?= 8192
 
 # Macros
