@@ -20,7 +20,7 @@ Testbench                  Builds                  Covers
 ``tb_fmg_stream_sched``    8, 32, 1 streams        slot round, taps, the stream state machine, restarts, stale decisions, search in TRACK
 ``tb_fmg_correlator``      32 streams              running sums and plateau search against ``corr_reference.py``
 ``tb_fmg_cfo``             fixed                   CFO angle against a floating-point estimate, request queue
-``tb_fmg_nco_lane``        fixed                   derotation against an exact rotation
+``tb_fmg_nco_lane``        fixed                   derotation within 1 LSB of the exact rotation, random and every 2^-16 turn
 ``tb_fmg_fine_timing``     32 streams              decisions against ``ft_model.py``, far paths, starts lost or before sample 0, stale jobs
 ``tb_fmg_ft_decide``       fixed                   fraction, metric level, times and the late flag
 ``tb_fmg_fft``             fixed                   forward and inverse windows against NumPy, gaps between windows, reset at a window

@@ -145,15 +145,24 @@ A generic yosys count (default build, macros as black boxes, `synth -flatten
 | Unit | Cells | Flops | Examined | Result |
 |---|---|---|---|---|
 | `fmg_history` | 68,105 to 49,649 | 17,307 to 8,083 | the RAM wrapper's read hold | removed in its eight banks, which take every read in the next cycle (also in the FFT's reorder banks) |
-| `fmg_fine_timing` | 421,194 | 30,465 | NCO sine tables, far window (304 x 34 bits), 232-lag accumulators | the NCO lanes read each 8-kbit table half once (about 40% less table logic) and the far accumulators are 24 bits. The far window and accumulators are read in parallel every cycle, so they stay in flops |
+| `fmg_fine_timing` | 421,194 | 30,465 | NCO sine tables, far window (304 x 34 bits), 232-lag accumulators | the NCO lanes read each 8-kbit table half once (about 40% less table logic, since replaced, below) and the far accumulators are 24 bits. The far window and accumulators are read in parallel every cycle, so they stay in flops |
 | `fmg_chan_est` | 141,736 | 12,565 | per-stream and queue arrays | none. Each array is under the 4,096 bits at which a macro pays |
 | `fmg_regs` | 120,851 | 16,546 | per-stream registers, counters | none. The per-stream registers drive every stream's configuration in parallel, and the counters stay in flops (`doc/design.rst`, "Register file") |
 | `fmg_correlator` | 76,102 | 6,637 | RAM use, arrays | none found worth changing |
 
 `fmg_out_buf`'s pending FRAME headers (4,928 bits) stay in flops because
 every slot compares its release cycle and epoch each cycle. Synthesis now
-runs with `SYNTH_MEMORY_MAX_BITS` at 8,192, the size of a sine table half.
+runs with `SYNTH_MEMORY_MAX_BITS` at 8,192.
 Widths were not audited against the specification's bounds in full.
+
+The NCO lane was later rebuilt around a 256-entry octant table with a
+first-order correction and three rotation multiplies (Design notes,
+"Correlator and CFO"). By `syn/area.sh` a lane went from 17,919 to 13,006
+cells, `fmg_fine_timing` (four lanes) from 1,040,408 to 1,020,795 and
+`fmg_win_reader` (one lane) from 50,954 to 46,058. The engine's count
+before the rebuild is well above the 421,194 in the table, which
+`syn/area.sh` does not reproduce on this tree. Most of a lane is
+multipliers by this count, and the old table was only 1,668 of its cells.
 
 ## Known issues
 
@@ -275,8 +284,8 @@ test: the failing tests stay in the suite.
   8 streams before its read hold went), `fmg_chan_est` and
   `fmg_fine_timing`. Not reached in time: `fmg_stream_sched` (23,030 cells
   at 1 stream), `fmg_win_reader`, `fmg_equalizer` and the large units'
-  sub-units (`fmg_nco_lane` 18,550 cells, `fmg_chan_inverse` 21,964 at 1
-  stream, `fmg_cordic` 13,982, `fmg_correlator_norm` 10,077,
+  sub-units (`fmg_nco_lane` 18,550 cells before its rebuild,
+  `fmg_chan_inverse` 21,964 at 1 stream, `fmg_cordic` 13,982, `fmg_correlator_norm` 10,077,
   `fmg_ft_decide` 9,118). A 22,000-cell unit took 133 minutes of flow
   here.
 - The gate-level checks have not run on a netlist of the block. The flow
