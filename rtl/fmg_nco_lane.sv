@@ -77,15 +77,15 @@ module fmg_nco_lane
 
   // Only the kept slices of these are used
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [ STEP_PRODUCT_W-1:0] cosine_step_product;
   logic signed [ STEP_PRODUCT_W-1:0] sine_step_product;
+  logic signed [ STEP_PRODUCT_W-1:0] cosine_step_product;
   /* verilator lint_on UNUSEDSIGNAL */
   quarter_e                          quarter_q3;
   logic        [        COEFF_W-1:0] cosine_q3;
   logic        [        COEFF_W-1:0] sine_q3;
   logic signed [         DIFF_W-1:0] base_diff_q3;
-  logic signed [   CORRECTION_W-1:0] cosine_correction_q3;
   logic signed [   CORRECTION_W-1:0] sine_correction_q3;
+  logic signed [   CORRECTION_W-1:0] cosine_correction_q3;
   cplx16_t                           sample_q3;
 
   // The top bit only feeds the range assertion
@@ -181,10 +181,10 @@ module fmg_nco_lane
   end
 
   // Stage 3: first-order corrections
-  // The step is the residual phase less half its LSB, so appending a one
-  // centres it and inverting it negates it exactly.
-  assign cosine_step_product = $signed({step_q2, 1'b1}) * $signed({1'b0, cosine_slope_q2});
-  assign sine_step_product   = $signed({~step_q2, 1'b1}) * $signed({1'b0, sine_slope_q2});
+  // The step is the residual phase rounded down, so appending a one centres
+  // it on its interval and inverting it then negates it exactly.
+  assign sine_step_product   = $signed({step_q2, 1'b1}) * $signed({1'b0, cosine_slope_q2});
+  assign cosine_step_product = $signed({~step_q2, 1'b1}) * $signed({1'b0, sine_slope_q2});
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
@@ -192,23 +192,23 @@ module fmg_nco_lane
       cosine_q3            <= cosine_q2;
       sine_q3              <= sine_q2;
       base_diff_q3         <= $signed({1'b0, cosine_q2}) - $signed({1'b0, sine_q2});
-      cosine_correction_q3 <= cosine_step_product[STEP_SHIFT+:CORRECTION_W];
       sine_correction_q3   <= sine_step_product[STEP_SHIFT+:CORRECTION_W];
+      cosine_correction_q3 <= cosine_step_product[STEP_SHIFT+:CORRECTION_W];
       sample_q3            <= sample_q2;
     end
   end
 
   // Stage 4: coefficients and sample pairs
   // The table generator checks that both sums stay inside COEFF_W bits.
-  assign cosine_sum = $signed({1'b0, cosine_q3}) + (COEFF_W + 1)'(sine_correction_q3);
-  assign sine_sum   = $signed({1'b0, sine_q3}) + (COEFF_W + 1)'(cosine_correction_q3);
+  assign cosine_sum = $signed({1'b0, cosine_q3}) + (COEFF_W + 1)'(cosine_correction_q3);
+  assign sine_sum   = $signed({1'b0, sine_q3}) + (COEFF_W + 1)'(sine_correction_q3);
 
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
       quarter_q4   <= quarter_q3;
       cosine_q4    <= cosine_sum[COEFF_W-1:0];
       sine_q4      <= sine_sum[COEFF_W-1:0];
-      diff_q4      <= base_diff_q3 + DIFF_W'(sine_correction_q3) - DIFF_W'(cosine_correction_q3);
+      diff_q4      <= base_diff_q3 + DIFF_W'(cosine_correction_q3) - DIFF_W'(sine_correction_q3);
       pair_sum_q4  <= PAIR_W'(sample_q3.re) + PAIR_W'(sample_q3.im);
       pair_diff_q4 <= PAIR_W'(sample_q3.re) - PAIR_W'(sample_q3.im);
       sample_im_q4 <= sample_q3.im;
