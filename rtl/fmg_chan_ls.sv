@@ -41,6 +41,11 @@ module fmg_chan_ls
   localparam int unsigned NOISE_PART_W = 18;
   localparam int unsigned NOISE_ACC_W = 26;
   localparam int unsigned X_SHIFT_W = 4;
+  localparam int unsigned SQUARE_W = 2 * FFT_OUT_W;
+  // A nonzero |Xn|^2 is at least 2^28 and the reciprocal only looks at the
+  // 18 bits from its leading one down, so the 11 low bits never count
+  localparam int unsigned X_POWER_W = 2 * SAMPLE_W_MAX;
+  localparam int unsigned X_POWER_DROP = 11;
   localparam int unsigned PRODUCT_W = 2 * FFT_OUT_W + 1;
   localparam int unsigned H_UP_SHIFT = H_FRAC_W - SAMPLE_FRAC_W;
   localparam int unsigned SCALED_W = PRODUCT_W + H_UP_SHIFT + 1;
@@ -70,6 +75,8 @@ module fmg_chan_ls
     lane_t                lane;
     cplx16_t              xn;
     logic [X_SHIFT_W-1:0] shift;
+    logic                 noise;
+    logic                 noise_bank;
   } recip_side_t;
 
   function automatic logic used_bin_of(logic [BIN_W-1:0] bin);
@@ -115,17 +122,23 @@ module fmg_chan_ls
   logic [X_SHIFT_W-1:0] x_shift_q5;
   cplx16_t xn_q6;
   logic [X_SHIFT_W-1:0] x_shift_q6;
-  logic [2*SAMPLE_W_MAX-1:0] x_square_re_q6;
-  logic [2*SAMPLE_W_MAX-1:0] x_square_im_q6;
-  logic [2*SAMPLE_W_MAX-1:0] x_power_q7;
+  logic odd_square;
+  logic signed [FFT_OUT_W-1:0] square_in_re;
+  logic signed [FFT_OUT_W-1:0] square_in_im;
+  logic [SQUARE_W-1:0] square_re_q6;
+  logic [SQUARE_W-1:0] square_im_q6;
+  logic [X_POWER_W-X_POWER_DROP-1:0] x_power_q7;
   cplx16_t xn_q7;
   logic [X_SHIFT_W-1:0] x_shift_q7;
+  logic recip_slot_free;
+  logic recip_in_valid;
+  logic [NOISE_W-1:0] recip_in_value;
   recip_side_t recip_in_side;
   recip_side_t recip_out_side;
-  logic unused_recip_valid;
+  logic recip_out_valid;
   logic recip_out_zero;
   logic [16:0] recip_out_mantissa;
-  logic [4:0] recip_out_lead;
+  logic [NOISE_LEAD_W-1:0] recip_out_lead;
 
   logic signed [SAMPLE_W_MAX+17:0] g_re_q16;
   logic signed [SAMPLE_W_MAX+17:0] g_im_q16;
@@ -157,28 +170,29 @@ module fmg_chan_ls
   logic signed [FFT_OUT_W-1:0] g_re_rounded;
   logic signed [FFT_OUT_W-1:0] g_im_rounded;
 
-  logic [2*FFT_OUT_W-1:0] noise_square_re_q3;
-  logic [2*FFT_OUT_W-1:0] noise_square_im_q3;
-  logic noise_term_q3;
-  logic [NOISE_PART_W:0] noise_low_q4;
-  logic [NOISE_PART_W:0] noise_high_q4;
-  logic [NOISE_ACC_W-1:0] noise_low_sum_q5;
-  logic [NOISE_ACC_W-1:0] noise_high_sum_q5;
-  logic noise_done_q6;
-  logic [NOISE_ACC_W:0] noise_total_low_q6;
-  logic [NOISE_PART_W-1:0] noise_high_sum_q6;
-  logic noise_done_q7;
-  logic [NOISE_W-1:0] noise_total_q7;
+  logic noise_term_q6;
+  logic [NOISE_PART_W:0] noise_low_q7;
+  logic [NOISE_PART_W:0] noise_high_q7;
+  logic [NOISE_ACC_W-1:0] noise_low_sum_q8;
+  logic [NOISE_ACC_W-1:0] noise_high_sum_q8;
+  logic noise_done_q9;
+  logic [NOISE_ACC_W:0] noise_total_low_q9;
+  logic [NOISE_PART_W-1:0] noise_high_sum_q9;
+  logic noise_done_q10;
+  logic [NOISE_W-1:0] noise_total_q10;
+  logic noise_pending_q;
+  logic noise_enter;
+  logic noise_bank_q;
   logic noise_recip_valid;
   logic noise_recip_zero;
   logic [16:0] noise_recip_mantissa;
   logic [NOISE_LEAD_W-1:0] noise_recip_lead;
   logic noise_recip_bank;
-  logic noise_scale_valid_q17;
-  logic [NOISE_SCALE_FULL_W-1:0] noise_scale_full_q17;
-  logic noise_zero_q17;
-  logic [NOISE_LEAD_W-1:0] noise_lead_q17;
-  logic noise_bank_q17;
+  logic noise_scale_valid_q20;
+  logic [NOISE_SCALE_FULL_W-1:0] noise_scale_full_q20;
+  logic noise_zero_q20;
+  logic [NOISE_LEAD_W-1:0] noise_lead_q20;
+  logic noise_bank_q20;
   logic [1:0] noise_zero_q;
   logic [NOISE_SCALE_W-1:0] noise_scale_q[2];
   logic [NOISE_LEAD_W-1:0] noise_lead_q[2];
@@ -296,34 +310,70 @@ module fmg_chan_ls
       x_shift_q5 <= x_shift_q4;
     end
     if (valid_q[5]) begin
-      x_square_re_q6 <= (2 * SAMPLE_W_MAX)'(xn_q5.re * xn_q5.re);
-      x_square_im_q6 <= (2 * SAMPLE_W_MAX)'(xn_q5.im * xn_q5.im);
-      xn_q6          <= xn_q5;
-      x_shift_q6     <= x_shift_q5;
+      square_re_q6 <= SQUARE_W'(square_in_re * square_in_re);
+      square_im_q6 <= SQUARE_W'(square_in_im * square_in_im);
+      xn_q6        <= xn_q5;
+      x_shift_q6   <= x_shift_q5;
     end
   end
 
-  // Reciprocal of |Xn|^2, which lies in [2^28, 2^31)
+  // One pair of squarers serves both |Xn|^2 and the noise. Preamble H is
+  // only kept on even bins and the noise only sums odd ones, so an odd bin
+  // squares Y instead of Xn.
+  assign odd_square   = lane_q[5].preamble && lane_q[5].bin[0];
+  assign square_in_re = odd_square ? lane_q[5].y.re : FFT_OUT_W'(xn_q5.re);
+  assign square_in_im = odd_square ? lane_q[5].y.im : FFT_OUT_W'(xn_q5.im);
+
+  // Reciprocal of |Xn|^2, which lies in [2^28, 2^31]
   always_ff @(posedge clk) begin
     if (valid_q[6]) begin
-      x_power_q7 <= x_square_re_q6 + x_square_im_q6;
-      xn_q7      <= xn_q6;
+      x_power_q7 <= (X_POWER_W - X_POWER_DROP)'(X_POWER_W'(square_re_q6 + square_im_q6)
+          >> X_POWER_DROP);
+      xn_q7 <= xn_q6;
       x_shift_q7 <= x_shift_q6;
     end
   end
 
-  assign recip_in_side = '{lane: lane_q[7], xn: xn_q7, shift: x_shift_q7};
+  // The noise sum takes the reciprocal too, in the first slot after the
+  // window's last bin that holds no even preamble bin. That slot comes at
+  // most a cycle later, because bins alternate.
+  assign recip_slot_free = !valid_q[RECIP_IN_STAGE] || !lane_q[RECIP_IN_STAGE].preamble
+      || lane_q[RECIP_IN_STAGE].bin[0];
+  assign noise_enter = (noise_done_q10 || noise_pending_q) && recip_slot_free;
+  assign recip_in_valid = valid_q[RECIP_IN_STAGE] || noise_enter;
+  assign recip_in_value = noise_enter ? noise_total_q10 : NOISE_W'(x_power_q7);
+  assign recip_in_side = '{
+          lane: lane_q[RECIP_IN_STAGE],
+          xn: xn_q7,
+          shift: x_shift_q7,
+          noise: noise_enter,
+          noise_bank: noise_done_q10 ? lane_q[10].bank : noise_bank_q
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      noise_pending_q <= 1'b0;
+    end else begin
+      noise_pending_q <= (noise_done_q10 || noise_pending_q) && !noise_enter;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (noise_done_q10) begin
+      noise_bank_q <= lane_q[10].bank;
+    end
+  end
 
   fmg_recip #(
-      .IN_W  (2 * SAMPLE_W_MAX),
+      .IN_W  (NOISE_W),
       .side_t(recip_side_t)
-  ) u_x_recip (
+  ) u_recip (
       .clk         (clk),
       .rst_n       (rst_n),
-      .in_valid    (valid_q[RECIP_IN_STAGE]),
-      .in_value    (x_power_q7),
+      .in_valid    (recip_in_valid),
+      .in_value    (recip_in_value),
       .in_side     (recip_in_side),
-      .out_valid   (unused_recip_valid),
+      .out_valid   (recip_out_valid),
       .out_zero    (recip_out_zero),
       .out_mantissa(recip_out_mantissa),
       .out_lead    (recip_out_lead),
@@ -331,8 +381,9 @@ module fmg_chan_ls
   );
 
   // conj(Xn) / |Xn|^2 as an 18-bit mantissa. H then needs a right shift of
-  // lead - shift - 13 from the product scaled up to the H fraction, at most 17.
-  assign h_shift_full = 6'(recip_out_lead) - 6'(recip_out_side.shift) - 6'd13;
+  // lead - shift - 13 from the product scaled up to the H fraction, at most
+  // 18, with the lead counted from bit 0 of |Xn|^2.
+  assign h_shift_full = 6'(recip_out_lead) - 6'(recip_out_side.shift) - 6'(13 - X_POWER_DROP);
 
   always_ff @(posedge clk) begin
     if (valid_q[RECIP_OUT_STAGE]) begin
@@ -474,101 +525,87 @@ module fmg_chan_ls
 
   // Noise power on the odd used carriers, summed as two 18-bit halves
   always_ff @(posedge clk) begin
-    if (valid_q[2]) begin
-      noise_square_re_q3 <= (2 * FFT_OUT_W)'(lane_q[2].y.re * lane_q[2].y.re);
-      noise_square_im_q3 <= (2 * FFT_OUT_W)'(lane_q[2].y.im * lane_q[2].y.im);
+    if (valid_q[6]) begin
+      noise_low_q7  <= noise_term_q6 ? (square_re_q6[NOISE_PART_W-1:0]
+          + square_im_q6[NOISE_PART_W-1:0]) : '0;
+      noise_high_q7 <= noise_term_q6 ? (square_re_q6[SQUARE_W-1:NOISE_PART_W]
+          + square_im_q6[SQUARE_W-1:NOISE_PART_W]) : '0;
     end
-    if (valid_q[3]) begin
-      noise_low_q4  <= noise_term_q3 ? (noise_square_re_q3[NOISE_PART_W-1:0]
-          + noise_square_im_q3[NOISE_PART_W-1:0]) : '0;
-      noise_high_q4 <= noise_term_q3 ? (noise_square_re_q3[2*FFT_OUT_W-1:NOISE_PART_W]
-          + noise_square_im_q3[2*FFT_OUT_W-1:NOISE_PART_W]) : '0;
-    end
-    if (valid_q[4]) begin
-      if (lane_q[4].bin == '0) begin
-        noise_low_sum_q5  <= NOISE_ACC_W'(noise_low_q4);
-        noise_high_sum_q5 <= NOISE_ACC_W'(noise_high_q4);
+    if (valid_q[7]) begin
+      if (lane_q[7].bin == '0) begin
+        noise_low_sum_q8  <= NOISE_ACC_W'(noise_low_q7);
+        noise_high_sum_q8 <= NOISE_ACC_W'(noise_high_q7);
       end else begin
-        noise_low_sum_q5  <= noise_low_sum_q5 + NOISE_ACC_W'(noise_low_q4);
-        noise_high_sum_q5 <= noise_high_sum_q5 + NOISE_ACC_W'(noise_high_q4);
+        noise_low_sum_q8  <= noise_low_sum_q8 + NOISE_ACC_W'(noise_low_q7);
+        noise_high_sum_q8 <= noise_high_sum_q8 + NOISE_ACC_W'(noise_high_q7);
       end
     end
   end
 
-  assign noise_term_q3 = lane_q[3].preamble && lane_q[3].bin[0] && used_bin_of(lane_q[3].bin);
+  assign noise_term_q6 = lane_q[6].preamble && lane_q[6].bin[0] && used_bin_of(lane_q[6].bin);
 
   // Combine the halves in two steps after the last bin
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      noise_done_q6 <= 1'b0;
-      noise_done_q7 <= 1'b0;
+      noise_done_q9  <= 1'b0;
+      noise_done_q10 <= 1'b0;
     end else begin
-      noise_done_q6 <= valid_q[5] && lane_q[5].last && lane_q[5].preamble;
-      noise_done_q7 <= noise_done_q6;
+      noise_done_q9  <= valid_q[8] && lane_q[8].last && lane_q[8].preamble;
+      noise_done_q10 <= noise_done_q9;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_q[5] && lane_q[5].last) begin
-      noise_total_low_q6 <= (NOISE_ACC_W + 1)'(noise_low_sum_q5)
-          + (NOISE_ACC_W + 1)'({noise_high_sum_q5[NOISE_ACC_W-NOISE_PART_W-1:0],
+    if (valid_q[8] && lane_q[8].last) begin
+      noise_total_low_q9 <= (NOISE_ACC_W + 1)'(noise_low_sum_q8)
+          + (NOISE_ACC_W + 1)'({noise_high_sum_q8[NOISE_ACC_W-NOISE_PART_W-1:0],
                                 {NOISE_PART_W{1'b0}}});
-      noise_high_sum_q6 <= noise_high_sum_q5[NOISE_ACC_W-1:NOISE_ACC_W-NOISE_PART_W];
+      noise_high_sum_q9 <= noise_high_sum_q8[NOISE_ACC_W-1:NOISE_ACC_W-NOISE_PART_W];
     end
-    if (noise_done_q6) begin
-      noise_total_q7 <= NOISE_W'({
-        (NOISE_PART_W + 1)'(noise_high_sum_q6) + (NOISE_PART_W + 1)'(noise_total_low_q6[NOISE_ACC_W]),
-        noise_total_low_q6[NOISE_ACC_W-1:0]
+    if (noise_done_q9) begin
+      noise_total_q10 <= NOISE_W'({
+        (NOISE_PART_W + 1)'(noise_high_sum_q9) + (NOISE_PART_W + 1)'(noise_total_low_q9[NOISE_ACC_W]),
+        noise_total_low_q9[NOISE_ACC_W-1:0]
       });
     end
   end
 
-  fmg_recip #(
-      .IN_W  (NOISE_W),
-      .side_t(logic)
-  ) u_noise_recip (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .in_valid    (noise_done_q7),
-      .in_value    (noise_total_q7),
-      .in_side     (lane_q[7].bank),
-      .out_valid   (noise_recip_valid),
-      .out_zero    (noise_recip_zero),
-      .out_mantissa(noise_recip_mantissa),
-      .out_lead    (noise_recip_lead),
-      .out_side    (noise_recip_bank)
-  );
+  assign noise_recip_valid    = recip_out_valid && recip_out_side.noise;
+  assign noise_recip_zero     = recip_out_zero;
+  assign noise_recip_mantissa = recip_out_mantissa;
+  assign noise_recip_lead     = recip_out_lead;
+  assign noise_recip_bank     = recip_out_side.noise_bank;
 
   // 1600 / sum, kept as a 17-bit scale
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      noise_scale_valid_q17 <= 1'b0;
+      noise_scale_valid_q20 <= 1'b0;
     end else begin
-      noise_scale_valid_q17 <= noise_recip_valid;
+      noise_scale_valid_q20 <= noise_recip_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (noise_recip_valid) begin
-      noise_scale_full_q17 <= (NOISE_SCALE_FULL_W'(noise_recip_mantissa) << 10)
+      noise_scale_full_q20 <= (NOISE_SCALE_FULL_W'(noise_recip_mantissa) << 10)
           + (NOISE_SCALE_FULL_W'(noise_recip_mantissa) << 9)
           + (NOISE_SCALE_FULL_W'(noise_recip_mantissa) << 6);
-      noise_zero_q17 <= noise_recip_zero;
-      noise_lead_q17 <= noise_recip_lead;
-      noise_bank_q17 <= noise_recip_bank;
+      noise_zero_q20 <= noise_recip_zero;
+      noise_lead_q20 <= noise_recip_lead;
+      noise_bank_q20 <= noise_recip_bank;
     end
-    if (noise_scale_valid_q17) begin
-      noise_scale_q[noise_bank_q17] <= NOISE_SCALE_W'((noise_scale_full_q17
+    if (noise_scale_valid_q20) begin
+      noise_scale_q[noise_bank_q20] <= NOISE_SCALE_W'((noise_scale_full_q20
           + NOISE_SCALE_FULL_W'(1 << 10)) >> 11);
-      noise_lead_q[noise_bank_q17] <= noise_lead_q17;
+      noise_lead_q[noise_bank_q20] <= noise_lead_q20;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       noise_zero_q <= '0;
-    end else if (noise_scale_valid_q17) begin
-      noise_zero_q[noise_bank_q17] <= noise_zero_q17;
+    end else if (noise_scale_valid_q20) begin
+      noise_zero_q[noise_bank_q20] <= noise_zero_q20;
     end
   end
 
@@ -595,7 +632,7 @@ module fmg_chan_ls
     end
   end
 
-  assign ls_busy = window_keep_q || (valid_q != '0) || noise_done_q6 || noise_done_q7
-      || noise_recip_valid || noise_scale_valid_q17 || ls_done || beside_write_q;
+  assign ls_busy = window_keep_q || (valid_q != '0) || noise_done_q9 || noise_done_q10
+      || noise_pending_q || noise_recip_valid || noise_scale_valid_q20 || ls_done || beside_write_q;
 
 endmodule
