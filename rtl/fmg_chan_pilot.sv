@@ -4,7 +4,9 @@
 // previous symbol's common phase to strip its BPSK sign. The common phase is
 // the angle of the sum of the pilots, and the timing drift comes from the
 // angle of the products of mirrored pilot pairs. Both angles come from one
-// vectoring CORDIC, which also served the eight pilot angles.
+// vectoring CORDIC, which also served the eight pilot angles. The pilot
+// products, the pair products and the drift scaling follow each other in
+// time, so they share one set of four multipliers.
 module fmg_chan_pilot
   import fmg_pkg::*;
   import fmg_chan_pkg::*;
@@ -36,14 +38,22 @@ module fmg_chan_pilot
     output logic                     busy
 );
 
-  localparam int unsigned VECTOR_W = 24;
+  // Pilots (at most 2^17 - 1 a component, times 32), the phase sum (eight
+  // of them, times 4) and the slope sum (four pairs of two products of
+  // 2^34 over 2^8, then over 2^7) all stay below 2^22
+  localparam int unsigned VECTOR_W = 23;
   localparam int unsigned SUM_PHASE_W = EQ_W + 4;
-  localparam int unsigned PAIR_PRODUCT_W = 2 * EQ_W;
-  localparam int unsigned PAIR_TERM_W = PAIR_PRODUCT_W - 8;
+  localparam int unsigned PRODUCT_W = 2 * EQ_W;
+  localparam int unsigned PAIR_TERM_W = PRODUCT_W - 8;
   localparam int unsigned PAIR_SUM_W = PAIR_TERM_W + 3;
   localparam logic signed [TURN_W-1:0] QUARTER_TURN = TURN_W'(1 << (TURN_W - 2));
-  localparam logic signed [16:0] STEP_FACTOR = 17'sd41528;
-  localparam logic signed [15:0] FRAC_FACTOR = 16'sd20764;
+  localparam int unsigned APPLY_PAIR_W = PRODUCT_W + 1;
+  localparam int unsigned APPLY_SCALED_W = APPLY_PAIR_W + 3;
+  localparam logic signed [EQ_W-1:0] STEP_FACTOR = EQ_W'(41528);
+  // Saturation is symmetric because the sign strip below negates these
+  // values, and the most negative code would come back unchanged.
+  localparam logic signed [APPLY_SCALED_W-1:0] EQ_MAX = APPLY_SCALED_W'((1 <<< (EQ_W - 1)) - 1);
+  localparam logic signed [APPLY_SCALED_W-1:0] EQ_MIN = -EQ_MAX;
 
   typedef enum logic [1:0] {
     VECTOR_PILOT = 2'd0,
@@ -57,15 +67,38 @@ module fmg_chan_pilot
     cplx_eq_t           value;
   } vector_side_t;
 
-  logic signed [TURN_W-1:0] phase_prev_q[NUM_STREAMS];
+  logic [NUM_STREAMS-1:0] phase_cleared_q;
+  logic signed [TURN_W-1:0] previous_phase;
+  logic reference_cleared_q;
+  logic signed [TURN_W-1:0] reference;
   logic [STREAM_INDEX_W-1:0] stream_q;
-  logic signed [TURN_W-1:0] reference_q;
   logic reading_q;
   logic [PILOT_W-1:0] slot_q;
   logic read_valid_q;
   logic [PILOT_W-1:0] read_slot_q;
   cplx18_t read_value_q;
 
+  logic step_claim;
+  logic product_claim;
+  cplx_eq_t product_a;
+  cplx_eq_t product_b;
+  logic signed [PRODUCT_W-1:0] product_rr_q1;
+  logic signed [PRODUCT_W-1:0] product_ii_q1;
+  logic signed [PRODUCT_W-1:0] product_ri_q1;
+  logic signed [PRODUCT_W-1:0] product_ir_q1;
+
+  logic [3:0] apply_valid_q;
+  logic [SHIFT_W-1:0] apply_shift_q1;
+  logic [PILOT_W-1:0] apply_slot_q1;
+  logic signed [APPLY_PAIR_W-1:0] apply_re_q2;
+  logic signed [APPLY_PAIR_W-1:0] apply_im_q2;
+  logic [SHIFT_W-1:0] apply_shift_q2;
+  logic [PILOT_W-1:0] apply_slot_q2;
+  logic signed [APPLY_SCALED_W-1:0] apply_re_q3;
+  logic signed [APPLY_SCALED_W-1:0] apply_im_q3;
+  logic [PILOT_W-1:0] apply_slot_q3;
+  logic signed [APPLY_SCALED_W-1:0] apply_re_rounded;
+  logic signed [APPLY_SCALED_W-1:0] apply_im_rounded;
   logic apply_valid;
   cplx_eq_t apply_value;
   logic [PILOT_W-1:0] apply_slot;
@@ -91,10 +124,6 @@ module fmg_chan_pilot
   logic pair_valid_q1;
   logic pair_first_q1;
   logic pair_last_q1;
-  logic signed [PAIR_PRODUCT_W-1:0] pair_ac_q1;
-  logic signed [PAIR_PRODUCT_W-1:0] pair_bd_q1;
-  logic signed [PAIR_PRODUCT_W-1:0] pair_bc_q1;
-  logic signed [PAIR_PRODUCT_W-1:0] pair_ad_q1;
   logic pair_valid_q2;
   logic pair_first_q2;
   logic pair_last_q2;
@@ -113,10 +142,8 @@ module fmg_chan_pilot
   logic signed [TURN_W-1:0] phase_q;
   logic finish_q1;
   logic signed [TURN_W-1:0] slope_q1;
-  logic signed [TURN_W+17:0] step_product_q1;
-  logic signed [TURN_W+16:0] frac_product_q1;
   logic signed [TURN_W-1:0] step_rounded;
-  logic signed [TURN_W+16:0] frac_rounded;
+  logic signed [PRODUCT_W-1:0] frac_rounded;
 
   // Pilot reads, one a cycle after the start
   always_ff @(posedge clk or negedge rst_n) begin
@@ -140,8 +167,8 @@ module fmg_chan_pilot
 
   always_ff @(posedge clk) begin
     if (start) begin
-      stream_q    <= start_stream;
-      reference_q <= phase_prev_q[start_stream];
+      stream_q            <= start_stream;
+      reference_cleared_q <= phase_cleared_q[start_stream];
     end
     if (reading_q) begin
       read_slot_q  <= slot_q;
@@ -152,20 +179,71 @@ module fmg_chan_pilot
   assign pilot_read    = reading_q;
   assign pilot_address = PILOT_ADDRESS_W'({stream_q, slot_q});
 
-  // Equalize the pilots
-  fmg_chan_apply #(
-      .side_t(logic [PILOT_W-1:0])
-  ) u_apply (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (read_valid_q),
-      .in_value  (read_value_q),
-      .in_inverse(pilot_data),
-      .in_side   (read_slot_q),
-      .out_valid (apply_valid),
-      .out_value (apply_value),
-      .out_side  (apply_slot)
-  );
+  // Shared multipliers. A window's pilot reads, its pair products and its
+  // drift scaling are tens of cycles apart, and windows are 256 cycles apart.
+  assign step_claim    = vector_out_valid && (vector_out_side.kind == VECTOR_SLOPE);
+  assign product_claim = read_valid_q || strip_valid_q || step_claim;
+
+  always_comb begin
+    product_a = read_value_q;
+    product_b = pilot_data.mantissa;
+    if (strip_valid_q) begin
+      product_a = pair_positive;
+      product_b = pair_negative;
+    end else if (step_claim) begin
+      product_a = '{re: slope_angle, im: '0};
+      product_b = '{re: STEP_FACTOR, im: '0};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (product_claim) begin
+      product_rr_q1 <= product_a.re * product_b.re;
+      product_ii_q1 <= product_a.im * product_b.im;
+      product_ri_q1 <= product_a.re * product_b.im;
+      product_ir_q1 <= product_a.im * product_b.re;
+    end
+  end
+
+  // Equalize the pilots, Y times the stored inverse
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apply_valid_q <= '0;
+    end else begin
+      apply_valid_q <= {apply_valid_q[2:0], read_valid_q};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid_q) begin
+      apply_shift_q1 <= pilot_data.shift;
+      apply_slot_q1  <= read_slot_q;
+    end
+    if (apply_valid_q[0]) begin
+      apply_re_q2    <= APPLY_PAIR_W'(product_rr_q1) - APPLY_PAIR_W'(product_ii_q1);
+      apply_im_q2    <= APPLY_PAIR_W'(product_ri_q1) + APPLY_PAIR_W'(product_ir_q1);
+      apply_shift_q2 <= apply_shift_q1;
+      apply_slot_q2  <= apply_slot_q1;
+    end
+    if (apply_valid_q[1]) begin
+      apply_re_q3   <= (APPLY_SCALED_W'(apply_re_q2) <<< 3) >>> apply_shift_q2;
+      apply_im_q3   <= (APPLY_SCALED_W'(apply_im_q2) <<< 3) >>> apply_shift_q2;
+      apply_slot_q3 <= apply_slot_q2;
+    end
+  end
+
+  assign apply_re_rounded = (apply_re_q3 + APPLY_SCALED_W'(1)) >>> 1;
+  assign apply_im_rounded = (apply_im_q3 + APPLY_SCALED_W'(1)) >>> 1;
+
+  always_ff @(posedge clk) begin
+    if (apply_valid_q[2]) begin
+      apply_value.re <= saturate_eq(apply_re_rounded);
+      apply_value.im <= saturate_eq(apply_im_rounded);
+      apply_slot     <= apply_slot_q3;
+    end
+  end
+
+  assign apply_valid = apply_valid_q[3];
 
   // Shared CORDIC: pilot angles, then the phase sum, then the slope sum
   always_comb begin
@@ -208,7 +286,7 @@ module fmg_chan_pilot
   // Sign decision against the previous common phase. Re(Z exp(-j phi)) >= 0
   // holds when the angle offset is within a quarter turn, and a zero pilot
   // counts as positive.
-  assign offset = vector_out_angle - reference_q;
+  assign offset = vector_out_angle - reference;
   assign keep_sign = ((offset <= QUARTER_TURN) && (offset >= -QUARTER_TURN))
       || (vector_out_side.value == '0);
   assign stripped.re = keep_sign ? vector_out_side.value.re : -vector_out_side.value.re;
@@ -269,16 +347,13 @@ module fmg_chan_pilot
     end
   end
 
+  // With a = Z(p) and b = Z(-p) the products are ac, bd, ad and bc
   always_ff @(posedge clk) begin
-    if (strip_valid_q) begin
-      pair_ac_q1 <= pair_positive.re * pair_negative.re;
-      pair_bd_q1 <= pair_positive.im * pair_negative.im;
-      pair_bc_q1 <= pair_positive.im * pair_negative.re;
-      pair_ad_q1 <= pair_positive.re * pair_negative.im;
-    end
     if (pair_valid_q1) begin
-      pair_re_q2 <= (PAIR_TERM_W + 1)'(pair_ac_q1 >>> 8) + (PAIR_TERM_W + 1)'(pair_bd_q1 >>> 8);
-      pair_im_q2 <= (PAIR_TERM_W + 1)'(pair_bc_q1 >>> 8) - (PAIR_TERM_W + 1)'(pair_ad_q1 >>> 8);
+      pair_re_q2 <= (PAIR_TERM_W + 1)'(product_rr_q1 >>> 8)
+          + (PAIR_TERM_W + 1)'(product_ii_q1 >>> 8);
+      pair_im_q2 <= (PAIR_TERM_W + 1)'(product_ir_q1 >>> 8)
+          - (PAIR_TERM_W + 1)'(product_ri_q1 >>> 8);
     end
     if (pair_valid_q2) begin
       if (pair_first_q2) begin
@@ -326,16 +401,15 @@ module fmg_chan_pilot
     if (vector_out_valid && (vector_out_side.kind == VECTOR_PHASE)) begin
       phase_q <= phase_zero_q ? '0 : vector_out_angle;
     end
-    if (vector_out_valid && (vector_out_side.kind == VECTOR_SLOPE)) begin
-      slope_q1        <= slope_angle;
-      step_product_q1 <= slope_angle * STEP_FACTOR;
-      frac_product_q1 <= slope_angle * FRAC_FACTOR;
+    if (step_claim) begin
+      slope_q1 <= slope_angle;
     end
   end
 
-  // step = slope / 101 in units of 2^-24 of a turn, frac = slope / 808
-  assign step_rounded = TURN_W'((step_product_q1 + (TURN_W + 18)'(1 << 15)) >>> 16);
-  assign frac_rounded = (frac_product_q1 + (TURN_W + 17)'(1 << 23)) >>> 24;
+  // step = slope / 101 in units of 2^-24 of a turn, frac = slope / 808. The
+  // frac factor 20764 is half the step factor, so frac takes the same product.
+  assign step_rounded = TURN_W'((product_rr_q1 + PRODUCT_W'(1 << 15)) >>> 16);
+  assign frac_rounded = (product_rr_q1 + PRODUCT_W'(1 << 24)) >>> 25;
 
   always_ff @(posedge clk) begin
     if (finish_q1) begin
@@ -353,24 +427,48 @@ module fmg_chan_pilot
     end
   end
 
-  // Previous common phase per stream
+  // Previous common phase per stream. A preamble clears it to zero through
+  // a flag, so that the RAM has one writer. The read at the start is held
+  // in the RAM's output until the sign decisions.
+  fmg_ram_1r1w #(
+      .WIDTH(TURN_W),
+      .DEPTH(NUM_STREAMS)
+  ) u_phase_ram (
+      .clk          (clk),
+      .read_enable  (start),
+      .read_address (start_stream),
+      .read_data    (previous_phase),
+      .write_enable (finish_q1),
+      .write_address(stream_q),
+      .write_data   (phase_q)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int s = 0; s < NUM_STREAMS; s++) begin
-        phase_prev_q[s] <= '0;
-      end
+      phase_cleared_q <= '1;
     end else begin
       if (finish_q1) begin
-        phase_prev_q[stream_q] <= phase_q;
+        phase_cleared_q[stream_q] <= 1'b0;
       end
       if (clear) begin
-        phase_prev_q[clear_stream] <= '0;
+        phase_cleared_q[clear_stream] <= 1'b1;
       end
     end
   end
 
+  assign reference = reference_cleared_q ? '0 : previous_phase;
+
   assign busy = reading_q || read_valid_q || apply_valid || vector_in_valid || vector_out_valid
       || strip_valid_q || phase_ready_q || pair_valid_q1 || pair_valid_q2 || slope_ready_q
       || phase_known_q || finish_q1 || done;
+
+  function automatic logic signed [EQ_W-1:0] saturate_eq(logic signed [APPLY_SCALED_W-1:0] value);
+    if (value > EQ_MAX) begin
+      return EQ_MAX[EQ_W-1:0];
+    end else if (value < EQ_MIN) begin
+      return EQ_MIN[EQ_W-1:0];
+    end
+    return EQ_W'(value);
+  endfunction
 
 endmodule
