@@ -52,6 +52,18 @@ module fmg_chan_rotate #(
     20'd131072
   };
 
+  // Width of z before micro-rotation i. The folded angle is within a
+  // quarter turn, and a step from a bound B leaves at most max(a, B - a)
+  // for the table angle a, so the bits above that width are sign copies.
+  function automatic int unsigned z_width(int unsigned stage);
+    longint bound = longint'(QUARTER_TURN);
+    for (int unsigned i = 0; i < stage; i++) begin
+      longint step = longint'(ATAN_TABLE[i]);
+      bound = (bound - step > step) ? bound - step : step;
+    end
+    return $clog2(bound + 1) + 1;
+  endfunction
+
   logic        [ STAGES-1:0] valid_q;
   logic signed [   XY_W-1:0] x_q         [ITERATIONS+1];
   logic signed [   XY_W-1:0] y_q         [ITERATIONS+1];
@@ -106,10 +118,12 @@ module fmg_chan_rotate #(
     end
 
     if (i < ITERATIONS - 1) begin : g_angle
+      localparam int unsigned NEXT_W = z_width(i + 1);
+
       always_ff @(posedge clk) begin
         if (valid_q[i]) begin
-          z_q[i+1] <= (z_q[i] >= 0) ? z_q[i] - ANGLE_W'(ATAN_TABLE[i])
-                                    : z_q[i] + ANGLE_W'(ATAN_TABLE[i]);
+          z_q[i+1] <= ANGLE_W'($signed(NEXT_W'((z_q[i] >= 0) ? z_q[i] - ANGLE_W'(ATAN_TABLE[i])
+                                                            : z_q[i] + ANGLE_W'(ATAN_TABLE[i]))));
         end
       end
     end
