@@ -13,7 +13,16 @@ module fmg_chan_apply
     input  side_t    in_side,
     output logic     out_valid,
     output cplx_eq_t out_value,
-    output side_t    out_side
+    output side_t    out_side,
+
+    // The weight operands go to the phase correction multipliers instead
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lend_t                     lend,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic signed [2*INV_W-1:0] lent_square_re,
+    output logic signed [2*INV_W-1:0] lent_square_im,
+    output logic signed [2*INV_W-1:0] lent_scale_re,
+    output logic signed [2*INV_W-1:0] lent_scale_im
 );
 
   localparam int unsigned PRODUCT_W = FFT_OUT_W + INV_W;
@@ -45,6 +54,15 @@ module fmg_chan_apply
   logic signed [SCALED_W-1:0] re_rounded;
   logic signed [SCALED_W-1:0] im_rounded;
 
+  logic signed [FFT_OUT_W-1:0] rr_a;
+  logic signed [INV_W-1:0] rr_b;
+  logic signed [FFT_OUT_W-1:0] ii_a;
+  logic signed [INV_W-1:0] ii_b;
+  logic signed [FFT_OUT_W-1:0] ri_a;
+  logic signed [INV_W-1:0] ri_b;
+  logic signed [FFT_OUT_W-1:0] ir_a;
+  logic signed [INV_W-1:0] ir_b;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
@@ -53,13 +71,26 @@ module fmg_chan_apply
     end
   end
 
-  // Complex product
+  // Complex product, or the operands lent by the inverse pass
+  assign rr_a = lend.square ? lend.square_value.re : in_value.re;
+  assign rr_b = lend.square ? lend.square_value.re : in_inverse.mantissa.re;
+  assign ii_a = lend.square ? lend.square_value.im : in_value.im;
+  assign ii_b = lend.square ? lend.square_value.im : in_inverse.mantissa.im;
+  assign ri_a = lend.scale ? lend.scale_value.re : in_value.re;
+  assign ri_b = lend.scale ? lend.scale_factor : in_inverse.mantissa.im;
+  assign ir_a = lend.scale ? lend.scale_value.im : in_value.im;
+  assign ir_b = lend.scale ? lend.scale_factor : in_inverse.mantissa.re;
+
   always_ff @(posedge clk) begin
+    if (in_valid || lend.square) begin
+      rr_q1 <= rr_a * rr_b;
+      ii_q1 <= ii_a * ii_b;
+    end
+    if (in_valid || lend.scale) begin
+      ri_q1 <= ri_a * ri_b;
+      ir_q1 <= ir_a * ir_b;
+    end
     if (in_valid) begin
-      rr_q1    <= in_value.re * in_inverse.mantissa.re;
-      ii_q1    <= in_value.im * in_inverse.mantissa.im;
-      ri_q1    <= in_value.re * in_inverse.mantissa.im;
-      ir_q1    <= in_value.im * in_inverse.mantissa.re;
       shift_q1 <= in_inverse.shift;
       side_q1  <= in_side;
     end
@@ -92,6 +123,11 @@ module fmg_chan_apply
   end
 
   assign out_valid = valid_q[3];
+
+  assign lent_square_re = rr_q1;
+  assign lent_square_im = ii_q1;
+  assign lent_scale_re = ri_q1;
+  assign lent_scale_im = ir_q1;
 
   function automatic logic signed [EQ_W-1:0] saturate(logic signed [SCALED_W-1:0] value);
     if (value > EQ_MAX) begin

@@ -97,6 +97,8 @@ module fmg_chan_est
   logic                                 eq_done;
   logic                                 eq_busy;
   symbol_tag_t                          eq_tag;
+  lend_t                                inv_eq_lend;
+  lent_products_t                       eq_inv_products;
 
   // Pilot tracking
   logic                                 pilot_start;
@@ -276,6 +278,8 @@ module fmg_chan_est
       .inv_pilot_write  (inv_pilot_write),
       .inv_pilot_address(inv_pilot_address),
       .inv_pilot_data   (inv_pilot_data),
+      .inv_eq_lend      (inv_eq_lend),
+      .eq_inv_products  (eq_inv_products),
       .inv_done         (inv_done),
       .inv_busy         (inv_busy)
   );
@@ -308,6 +312,8 @@ module fmg_chan_est
       .store_eq_data   (store_eq_data),
       .chan_out_valid  (chan_out_valid),
       .chan_out_beat   (chan_out_beat),
+      .inv_eq_lend     (inv_eq_lend),
+      .eq_inv_products (eq_inv_products),
       .eq_done         (eq_done),
       .eq_busy         (eq_busy)
   );

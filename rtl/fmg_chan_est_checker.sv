@@ -28,6 +28,11 @@ module fmg_chan_est_checker
     input logic         [PILOT_ADDRESS_W-1:0] pilot_address,
     input logic                               eq_apply_valid,
     input logic                               eq_trig_valid,
+    input logic                               eq_apply_in,
+    input logic                               inv_lend_square,
+    input logic                               inv_lend_scale,
+    input logic                               inv_lend_weight,
+    input logic         [                2:0] pilot_product_claims,
     input logic                               chan_out_valid,
     input record_beat_t                       chan_out_beat,
     input logic                               chan_win_slip_valid,
@@ -87,6 +92,20 @@ module fmg_chan_est_checker
   assert property (@(posedge clk) disable iff (!rst_n) eq_apply_valid == eq_trig_valid)
   else $error("chan_est: equalizer angle and carrier out of step");
 
+  // Shared multipliers never serve two users in one cycle
+  a_lend_while_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eq_apply_in |-> !inv_lend_square && !inv_lend_scale)
+  else $error("chan_est: inverse pass lent operands to a busy equalizer");
+
+  a_lend_weight_while_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) eq_apply_valid |-> !inv_lend_weight)
+  else $error("chan_est: inverse pass lent operands to a busy phase correction");
+
+  a_pilot_products_one_user :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pilot_product_claims))
+  else $error("chan_est: pilot multipliers claimed twice");
+
   // Busy covers every output still to come
   a_busy_with_output :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -130,31 +149,36 @@ endmodule
 bind fmg_chan_est fmg_chan_est_checker #(
     .PILOT_ADDRESS_W(PILOT_ADDRESS_W)
 ) u_fmg_chan_est_checker (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .ls_done            (ls_done),
-    .ls_bank_write      (ls_bank_write),
-    .ls_bank_address    (ls_bank_address),
-    .ls_beside_write    (u_ls.beside_write_q),
-    .ls_lane_write      (u_ls.valid_q[22] && u_ls.write_used),
-    .pending_valid_q    (pending_valid_q),
-    .tail_q             (tail_q),
-    .head_start         (head_start),
-    .second_busy_q      (second_busy_q),
-    .inv_bank_read      (inv_bank_read),
-    .inv_bank_address   (inv_bank_address),
-    .inv_index          (u_inverse.index_q),
-    .eq_bank_read       (eq_bank_read),
-    .eq_bank_address    (eq_bank_address),
-    .eq_index           (u_equalizer.read_index_q),
-    .inv_busy           (inv_busy),
-    .inv_pilot_base     (u_inverse.pilot_base_q),
-    .pilot_read         (pilot_read),
-    .pilot_address      (pilot_address),
-    .eq_apply_valid     (u_equalizer.apply_valid),
-    .eq_trig_valid      (u_equalizer.trig_valid),
-    .chan_out_valid     (chan_out_valid),
-    .chan_out_beat      (chan_out_beat),
-    .chan_win_slip_valid(chan_win_slip_valid),
-    .chan_regs_busy     (chan_regs_busy)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ls_done             (ls_done),
+    .ls_bank_write       (ls_bank_write),
+    .ls_bank_address     (ls_bank_address),
+    .ls_beside_write     (u_ls.beside_write_q),
+    .ls_lane_write       (u_ls.valid_q[22] && u_ls.write_used),
+    .pending_valid_q     (pending_valid_q),
+    .tail_q              (tail_q),
+    .head_start          (head_start),
+    .second_busy_q       (second_busy_q),
+    .inv_bank_read       (inv_bank_read),
+    .inv_bank_address    (inv_bank_address),
+    .inv_index           (u_inverse.index_q),
+    .eq_bank_read        (eq_bank_read),
+    .eq_bank_address     (eq_bank_address),
+    .eq_index            (u_equalizer.read_index_q),
+    .inv_busy            (inv_busy),
+    .inv_pilot_base      (u_inverse.pilot_base_q),
+    .pilot_read          (pilot_read),
+    .pilot_address       (pilot_address),
+    .eq_apply_valid      (u_equalizer.apply_valid),
+    .eq_trig_valid       (u_equalizer.trig_valid),
+    .eq_apply_in         (u_equalizer.read_valid_q1),
+    .inv_lend_square     (inv_eq_lend.square),
+    .inv_lend_scale      (inv_eq_lend.scale),
+    .inv_lend_weight     (inv_eq_lend.weight),
+    .pilot_product_claims({u_pilot.read_valid_q, u_pilot.strip_valid_q, u_pilot.step_claim}),
+    .chan_out_valid      (chan_out_valid),
+    .chan_out_beat       (chan_out_beat),
+    .chan_win_slip_valid (chan_win_slip_valid),
+    .chan_regs_busy      (chan_regs_busy)
 );

@@ -4,7 +4,7 @@
 // cycle, and store conj(H) / |H|^2 as a normalized mantissa with a shift,
 // together with the reliability 16 |H|^2 / sigma2. The pilot inverses also go
 // to a small store of their own so that pilot tracking never waits for the
-// carrier store.
+// carrier store. Four of the multiplies borrow the equalizer's multipliers.
 module fmg_chan_inverse
   import fmg_pkg::*;
   import fmg_chan_pkg::*;
@@ -30,6 +30,9 @@ module fmg_chan_inverse
     output logic           [PILOT_ADDRESS_W-1:0] inv_pilot_address,
     output inverse_t                             inv_pilot_data,
 
+    output lend_t          inv_eq_lend,
+    input  lent_products_t eq_inv_products,
+
     output logic inv_done,
     output logic inv_busy
 );
@@ -37,6 +40,9 @@ module fmg_chan_inverse
   localparam int unsigned H_SHIFT_W = 5;
   localparam int unsigned POWER_W = 2 * INV_W;
   localparam int unsigned POWER_TOP_W = 18;
+  // A nonzero |Hn|^2 is at least 2^32 and the reciprocal only looks at the
+  // 18 bits from its leading one down, so the 15 low bits never count
+  localparam int unsigned POWER_DROP = 15;
   localparam int unsigned REL_PRODUCT_W = POWER_TOP_W + NOISE_SCALE_W;
   localparam int unsigned REL_SHIFT_W = 8;
   localparam logic [REL_W-1:0] REL_MAX = '1;
@@ -101,7 +107,10 @@ module fmg_chan_inverse
   logic          [      H_SHIFT_W-1:0] shift_q4;
   logic          [        POWER_W-1:0] square_re_q4;
   logic          [        POWER_W-1:0] square_im_q4;
+  // The reciprocal reads |Hn|^2 from bit POWER_DROP up
+  /* verilator lint_off UNUSEDSIGNAL */
   logic          [        POWER_W-1:0] power_q5;
+  /* verilator lint_on UNUSEDSIGNAL */
   cplx_mant_t                          hn_q5;
   logic          [      H_SHIFT_W-1:0] shift_q5;
 
@@ -110,18 +119,18 @@ module fmg_chan_inverse
   logic                                recip_out_valid;
   logic                                recip_out_zero;
   logic          [               16:0] recip_out_mantissa;
-  logic          [                5:0] recip_out_lead;
+  logic          [                4:0] recip_out_lead;
 
   logic          [                1:0] tail_valid_q;
-  logic signed   [        POWER_W-1:0] m_re_q14;
-  logic signed   [        POWER_W-1:0] m_im_q14;
-  logic          [  REL_PRODUCT_W-1:0] rel_product_q14;
+  logic                                rel_double_q14;
+  logic          [  REL_PRODUCT_W-1:0] rel_product;
   logic signed   [    REL_SHIFT_W-1:0] rel_shift_q14;
   logic          [        SHIFT_W-1:0] inv_shift_q14;
   logic                                zero_q14;
   write_side_t                         side_q14;
   logic signed   [    REL_SHIFT_W-1:0] rel_shift;
   logic signed   [    REL_SHIFT_W-1:0] inv_shift;
+  logic signed   [          INV_W-1:0] weight_value;
 
   logic          [  REL_PRODUCT_W-1:0] rel_half_q15;
   logic                                rel_saturate_q15;
@@ -202,19 +211,42 @@ module fmg_chan_inverse
       side_q3  <= side_q2;
     end
     if (valid_q[2]) begin
-      square_re_q4 <= POWER_W'(hn_q3.re * hn_q3.re);
-      square_im_q4 <= POWER_W'(hn_q3.im * hn_q3.im);
-      hn_q4        <= hn_q3;
-      shift_q4     <= shift_q3;
-      side_q4      <= side_q3;
+      hn_q4    <= hn_q3;
+      shift_q4 <= shift_q3;
+      side_q4  <= side_q3;
     end
     if (valid_q[3]) begin
       power_q5 <= square_re_q4 + square_im_q4;
-      hn_q5    <= hn_q4;
+      hn_q5 <= hn_q4;
       shift_q5 <= shift_q4;
-      side_q5  <= side_q4;
+      side_q5 <= side_q4;
     end
   end
+
+  // The squares and the products with the reciprocal run on the equalizer's
+  // multipliers, which no equalizer pass needs while this one runs. Each
+  // product is registered there and read here in the next cycle.
+  assign inv_eq_lend = '{
+          square: valid_q[2],
+          square_value: hn_q3,
+          scale: recip_out_valid,
+          scale_value: recip_out_side.hn,
+          scale_factor: $signed({1'b0, recip_out_mantissa}),
+          weight: recip_out_valid,
+          weight_value: weight_value,
+          weight_factor: INV_W'(recip_out_side.carrier.noise_scale)
+      };
+
+  // The top of |Hn|^2 reaches 2^17 only when both parts of Hn are -2^17,
+  // and a signed multiplier input cannot hold that, so it is halved and the
+  // product doubled
+  assign weight_value = recip_out_side.power_top[POWER_TOP_W-1] ? INV_W'(1 << (POWER_TOP_W - 2))
+      : INV_W'(recip_out_side.power_top[POWER_TOP_W-2:0]);
+  assign rel_product = rel_double_q14 ? REL_PRODUCT_W'({eq_inv_products.weight, 1'b0})
+      : REL_PRODUCT_W'(eq_inv_products.weight);
+
+  assign square_re_q4 = POWER_W'(eq_inv_products.square_re);
+  assign square_im_q4 = POWER_W'(eq_inv_products.square_im);
 
   // 1 / |Hn|^2, with |Hn|^2 in [2^32, 2^35]
   assign recip_in_side = '{
@@ -225,13 +257,13 @@ module fmg_chan_inverse
       };
 
   fmg_recip #(
-      .IN_W  (POWER_W),
+      .IN_W  (POWER_W - POWER_DROP),
       .side_t(recip_side_t)
   ) u_recip (
       .clk         (clk),
       .rst_n       (rst_n),
       .in_valid    (valid_q[4]),
-      .in_value    (power_q5),
+      .in_value    (power_q5[POWER_W-1:POWER_DROP]),
       .in_side     (recip_in_side),
       .out_valid   (recip_out_valid),
       .out_zero    (recip_out_zero),
@@ -241,10 +273,11 @@ module fmg_chan_inverse
   );
 
   // The inverse is conj(Hn) * r * 2^(shift - lead - 4), so its mantissa is
-  // the product over 2^18 and its shift lead - shift - 13. The reliability
-  // is |Hn|^2 * noise scale * 2^(12 - 2 shift - noise lead).
+  // the product over 2^18 and its shift lead - shift - 13, with the lead
+  // counted from bit 0 of |Hn|^2. The reliability is
+  // |Hn|^2 * noise scale * 2^(12 - 2 shift - noise lead).
   assign inv_shift = REL_SHIFT_W'(recip_out_lead) - REL_SHIFT_W'(recip_out_side.shift)
-      - REL_SHIFT_W'(13);
+      + REL_SHIFT_W'(POWER_DROP - 13);
   assign rel_shift = REL_SHIFT_W'(recip_out_side.carrier.noise_lead)
       + REL_SHIFT_W'({recip_out_side.shift, 1'b0}) - REL_SHIFT_W'(12);
 
@@ -258,9 +291,7 @@ module fmg_chan_inverse
 
   always_ff @(posedge clk) begin
     if (recip_out_valid) begin
-      m_re_q14 <= recip_out_side.hn.re * $signed({1'b0, recip_out_mantissa});
-      m_im_q14 <= -(recip_out_side.hn.im * $signed({1'b0, recip_out_mantissa}));
-      rel_product_q14 <= recip_out_side.power_top * recip_out_side.carrier.noise_scale;
+      rel_double_q14 <= recip_out_side.power_top[POWER_TOP_W-1];
       rel_shift_q14 <= rel_shift;
       inv_shift_q14 <= (inv_shift < 0) ? '0 : SHIFT_W'(inv_shift);
       zero_q14 <= recip_out_zero;
@@ -273,8 +304,8 @@ module fmg_chan_inverse
     end
   end
 
-  assign m_re_rounded = INV_W'((m_re_q14 + POWER_W'(1 << 17)) >>> 18);
-  assign m_im_rounded = INV_W'((m_im_q14 + POWER_W'(1 << 17)) >>> 18);
+  assign m_re_rounded = INV_W'((eq_inv_products.scale_re + POWER_W'(1 << 17)) >>> 18);
+  assign m_im_rounded = INV_W'((POWER_W'(1 << 17) - eq_inv_products.scale_im) >>> 18);
 
   always_ff @(posedge clk) begin
     if (tail_valid_q[0]) begin
@@ -282,8 +313,7 @@ module fmg_chan_inverse
       inverse_q15.mantissa.im <= zero_q14 ? '0 : m_im_rounded;
       inverse_q15.shift <= inv_shift_q14;
       rel_saturate_q15 <= (rel_shift_q14 <= 0);
-      rel_half_q15            <= (rel_shift_q14 <= 0) ? '0
-          : rel_product_q14 >> (rel_shift_q14 - REL_SHIFT_W'(1));
+      rel_half_q15 <= (rel_shift_q14 <= 0) ? '0 : rel_product >> (rel_shift_q14 - REL_SHIFT_W'(1));
       zero_q15 <= zero_q14;
       side_q15 <= side_q14;
     end

@@ -56,6 +56,28 @@ package fmg_chan_pkg;
     inverse_t         inverse;
   } carrier_entry_t;
 
+  // Operands the inverse pass lends to the equalizer's multipliers, which
+  // are idle while it runs: Hn squared, Hn times the reciprocal mantissa,
+  // and the top of |Hn|^2 times the noise scale
+  typedef struct packed {
+    logic                    square;
+    cplx_mant_t              square_value;
+    logic                    scale;
+    cplx_mant_t              scale_value;
+    logic signed [INV_W-1:0] scale_factor;
+    logic                    weight;
+    logic signed [INV_W-1:0] weight_value;
+    logic signed [INV_W-1:0] weight_factor;
+  } lend_t;
+
+  typedef struct packed {
+    logic signed [2*INV_W-1:0] square_re;
+    logic signed [2*INV_W-1:0] square_im;
+    logic signed [2*INV_W-1:0] scale_re;
+    logic signed [2*INV_W-1:0] scale_im;
+    logic signed [2*INV_W-1:0] weight;
+  } lent_products_t;
+
   // Tag fields a SYMBOL record carries
   typedef struct packed {
     logic [STREAM_W-1:0]       stream;

@@ -33,6 +33,9 @@ module fmg_equalizer
     output logic         chan_out_valid,
     output record_beat_t chan_out_beat,
 
+    input  lend_t          inv_eq_lend,
+    output lent_products_t eq_inv_products,
+
     output logic eq_done,
     output logic eq_busy
 );
@@ -41,6 +44,7 @@ module fmg_equalizer
   localparam int unsigned ANGLE_LATENCY = 22;
   localparam int unsigned READ_LATENCY = 5;
   localparam int unsigned READ_OFFSET = ANGLE_LATENCY - READ_LATENCY;
+  localparam logic signed [8:0] FIRST_CARRIER = -9'sd100;
   localparam int unsigned ROTATE_PRODUCT_W = EQ_W + 18;
   localparam int unsigned ROTATE_SUM_W = ROTATE_PRODUCT_W + 1;
   localparam logic signed [ROTATE_SUM_W-1:0] OUT_MAX = ROTATE_SUM_W'((1 <<< 15) - 1);
@@ -68,6 +72,7 @@ module fmg_equalizer
   logic [USED_INDEX_W-1:0] angle_index_q;
   logic angle_valid_q1;
   logic [FINE_TURN_W-1:0] angle_offset_q1;
+  logic [FINE_TURN_W-1:0] angle_increment;
   logic [USED_INDEX_W-1:0] angle_index_q1;
   logic [USED_INDEX_W-1:0] angle_index_q2;
   logic angle_valid_q2;
@@ -90,6 +95,12 @@ module fmg_equalizer
   carrier_side_t apply_side;
 
   // Phase correction
+  logic signed [2*INV_W-1:0] lent_square_re;
+  logic signed [2*INV_W-1:0] lent_square_im;
+  logic signed [2*INV_W-1:0] lent_scale_re;
+  logic signed [2*INV_W-1:0] lent_scale_im;
+  logic signed [EQ_W-1:0] rc_a;
+  logic signed [17:0] rc_b;
   logic rotate_valid_q1;
   logic signed [ROTATE_PRODUCT_W-1:0] rc_q1;
   logic signed [ROTATE_PRODUCT_W-1:0] is_q1;
@@ -149,10 +160,18 @@ module fmg_equalizer
 
   assign angle_sum = angle_base_q + angle_offset_q1;
 
+  // k step is counted up from -100 step, and k goes from -1 to 1 across DC
+  assign angle_increment = (angle_index_q == USED_INDEX_W'(NUM_USED / 2))
+      ? FINE_TURN_W'(step_q) <<< 1 : FINE_TURN_W'(step_q);
+
   always_ff @(posedge clk) begin
     if (angle_active_q) begin
-      angle_offset_q1 <= FINE_TURN_W'(used_carrier(angle_index_q) * step_q);
-      angle_index_q1  <= angle_index_q;
+      if (angle_index_q == '0) begin
+        angle_offset_q1 <= FINE_TURN_W'(FIRST_CARRIER * step_q);
+      end else begin
+        angle_offset_q1 <= angle_offset_q1 + angle_increment;
+      end
+      angle_index_q1 <= angle_index_q;
     end
     if (angle_valid_q1) begin
       angle_q2       <= ROTATE_W'(angle_sum >> (FINE_TURN_W - ROTATE_W));
@@ -211,15 +230,20 @@ module fmg_equalizer
   fmg_chan_apply #(
       .side_t(carrier_side_t)
   ) u_apply (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (read_valid_q1),
-      .in_value  (read_value),
-      .in_inverse(store_eq_data.inverse),
-      .in_side   (read_side),
-      .out_valid (apply_valid),
-      .out_value (apply_value),
-      .out_side  (apply_side)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (read_valid_q1),
+      .in_value      (read_value),
+      .in_inverse    (store_eq_data.inverse),
+      .in_side       (read_side),
+      .out_valid     (apply_valid),
+      .out_value     (apply_value),
+      .out_side      (apply_side),
+      .lend          (inv_eq_lend),
+      .lent_square_re(lent_square_re),
+      .lent_square_im(lent_square_im),
+      .lent_scale_re (lent_scale_re),
+      .lent_scale_im (lent_scale_im)
   );
 
   // Turn back by psi, out = W (cos - j sin)
@@ -235,9 +259,15 @@ module fmg_equalizer
     end
   end
 
+  // The inverse pass lends its reliability product to the first multiplier
+  assign rc_a = inv_eq_lend.weight ? inv_eq_lend.weight_value : apply_value.re;
+  assign rc_b = inv_eq_lend.weight ? inv_eq_lend.weight_factor : trig_cos;
+
   always_ff @(posedge clk) begin
+    if (apply_valid || inv_eq_lend.weight) begin
+      rc_q1 <= rc_a * rc_b;
+    end
     if (apply_valid) begin
-      rc_q1   <= apply_value.re * trig_cos;
       is_q1   <= apply_value.im * trig_sin;
       ic_q1   <= apply_value.im * trig_cos;
       rs_q1   <= apply_value.re * trig_sin;
@@ -275,6 +305,14 @@ module fmg_equalizer
           frame_count: tag_q.frame_count
       };
   assign data_beat = '{upper: carrier_q3, lower: lower_q};
+
+  assign eq_inv_products = '{
+          square_re: lent_square_re,
+          square_im: lent_square_im,
+          scale_re: lent_scale_re,
+          scale_im: lent_scale_im,
+          weight: rc_q1
+      };
 
   always_ff @(posedge clk) begin
     if (carrier_valid_q3 && !carrier_index_q3[0]) begin
