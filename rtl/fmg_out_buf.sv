@@ -39,7 +39,10 @@ module fmg_out_buf
   localparam int unsigned FIFO_ADDRESS_W = $clog2(FIFO_DEPTH);
   localparam int unsigned FIFO_COUNT_W = FIFO_ADDRESS_W + 1;
   localparam int unsigned RECORD_BEATS = NUM_USED / 2 + 1;
-  localparam int unsigned RECORDS_W = 4;
+  // A record is taken only with at most 411 beats queued and at most three
+  // beats sit outside the FIFO, so a stream never has more than six records
+  // in the buffer or on the bus
+  localparam int unsigned RECORDS_W = 3;
   localparam int unsigned SCAN_W = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
 
   // Record FIFO

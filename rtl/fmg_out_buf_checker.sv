@@ -4,7 +4,8 @@ module fmg_out_buf_checker
 #(
     parameter int unsigned NUM_STREAMS  = 32,
     parameter int unsigned FIFO_DEPTH   = 512,
-    parameter int unsigned FIFO_COUNT_W = 10
+    parameter int unsigned FIFO_COUNT_W = 10,
+    parameter int unsigned RECORDS_W    = 3
 ) (
     input logic                                          clk,
     input logic                                          rst_n,
@@ -22,7 +23,9 @@ module fmg_out_buf_checker
     input logic          [FIFO_COUNT_W-1:0]              fifo_count_q,
     input logic          [             1:0]              prefetch_count_q,
     input logic          [ NUM_STREAMS-1:0]              pending_q,
-    input logic          [ NUM_STREAMS-1:0]              winner
+    input logic          [ NUM_STREAMS-1:0]              winner,
+    input logic          [ NUM_STREAMS-1:0]              record_added,
+    input logic          [   RECORDS_W-1:0]              records_q          [NUM_STREAMS]
 );
 
   logic                in_record_q;
@@ -110,6 +113,13 @@ module fmg_out_buf_checker
       ft_out_header_valid |-> int'(ft_out_header.stream) < NUM_STREAMS)
   else $error("out_buf: header for a stream beyond NUM_STREAMS");
 
+  // The per-stream record counts never wrap
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_records
+    a_records_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) record_added[s] |-> records_q[s] != '1)
+    else $error("out_buf: record count of stream %0d would wrap", s);
+  end
+
   a_one_winner :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(winner))
   else $error("out_buf: two headers won the same beat");
@@ -119,7 +129,8 @@ endmodule
 bind fmg_out_buf fmg_out_buf_checker #(
     .NUM_STREAMS (NUM_STREAMS),
     .FIFO_DEPTH  (FIFO_DEPTH),
-    .FIFO_COUNT_W(FIFO_COUNT_W)
+    .FIFO_COUNT_W(FIFO_COUNT_W),
+    .RECORDS_W   (RECORDS_W)
 ) u_fmg_out_buf_checker (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -137,5 +148,7 @@ bind fmg_out_buf fmg_out_buf_checker #(
     .fifo_count_q       (fifo_count_q),
     .prefetch_count_q   (prefetch_count_q),
     .pending_q          (pending_q),
-    .winner             (winner)
+    .winner             (winner),
+    .record_added       (record_added),
+    .records_q          (records_q)
 );
