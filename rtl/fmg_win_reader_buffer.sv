@@ -63,7 +63,9 @@ module fmg_win_reader_buffer
   localparam int unsigned COUNT_W = WORD_ADDR_W + 1;
   localparam int unsigned SPAN_W = 16;
   localparam logic [BIN_W-1:0] LAST_POSITION = BIN_W'(FFT_N - 1);
-  localparam int unsigned SCALED_W = SAMPLE_W_MAX + (1 << WINDOW_GAIN_W) - 1;
+  // The reader clamps the window gain to 10, so a shift by more never comes
+  localparam int unsigned GAIN_MAX = 10;
+  localparam int unsigned SCALED_W = SAMPLE_W_MAX + GAIN_MAX;
   localparam logic signed [SAMPLE_W_MAX-1:0] SAMPLE_MAX = {1'b0, {(SAMPLE_W_MAX - 1) {1'b1}}};
   localparam logic signed [SAMPLE_W_MAX-1:0] SAMPLE_MIN = {1'b1, {(SAMPLE_W_MAX - 1) {1'b0}}};
 

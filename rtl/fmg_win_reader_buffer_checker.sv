@@ -12,7 +12,9 @@ module fmg_win_reader_buffer_checker
     input logic [6:0] request_count_q,
     input logic [6:0] response_count_q,
     input logic       hist_win_valid,
-    input logic       win_ref_read
+    input logic       win_ref_read,
+    input logic       launch_take,
+    input logic [3:0] launch_gain
 );
 
   // Encodings of the buffer's state enums
@@ -65,6 +67,11 @@ module fmg_win_reader_buffer_checker
       fill_state_q == FILL_FINISH && !win_ref_read |-> response_count_q == WORDS || response_count_q == '0)
   else $error("win buffer: fill finished early");
 
+  // The gain shifter is only as wide as the largest gain
+  a_gain_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) launch_take |-> launch_gain <= 4'd10)
+  else $error("win buffer: window gain above 10");
+
   a_table_alone :
   assert property (@(posedge clk) disable iff (!rst_n) win_ref_read |-> fill_state_q == FILL_TABLE)
   else $error("win buffer: table read outside a build");
@@ -82,5 +89,7 @@ bind fmg_win_reader_buffer fmg_win_reader_buffer_checker u_fmg_win_reader_buffer
     .request_count_q (request_count_q),
     .response_count_q(response_count_q),
     .hist_win_valid  (hist_win_valid),
-    .win_ref_read    (win_ref_read)
+    .win_ref_read    (win_ref_read),
+    .launch_take     (launch_valid && launch_ready),
+    .launch_gain     (launch_gain)
 );
