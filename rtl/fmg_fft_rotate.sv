@@ -29,7 +29,9 @@ module fmg_fft_rotate #(
   localparam int unsigned MULT_W = 18;
   localparam int unsigned TWIDDLE_W = 16;
   localparam int unsigned MAG_W = 15;
-  localparam int unsigned PRODUCT_W = MULT_W + TWIDDLE_W;
+  // A twiddle part is at most 2^14 in magnitude, so a product is at most
+  // 2^31 and needs one bit less than its factors together
+  localparam int unsigned PRODUCT_W = MULT_W + TWIDDLE_W - 1;
 
   // Products lose their low bits before the add to keep it near 32 bits
   localparam int unsigned TRUNCATE = 4;
