@@ -289,6 +289,38 @@ The unit test measures an error of 1.4 LSB RMS per component on OFDM-like
 windows of RMS 0.3 and a peak of 7.3 LSB over all of its windows, against
 the 4 and 16 LSB of the specification.
 
+Widths
+~~~~~~
+
+We checked the widths of the FFT and the window reader against what their
+inputs can reach. Two were wider than their bound, and narrowing them
+changes no bit of any result. Synthesis had already dropped the FFT's
+extra product bit on its own, so only the window reader's count moves.
+
+* The twiddle multipliers kept 34-bit products. A twiddle part is at most
+  2^14 in magnitude and the data is 18 bits, so a product is at most 2^31
+  in magnitude and fits 33 bits, and the sum of two truncated products
+  fits 30 bits instead of 31.
+* The window gain shifter was 31 bits wide, enough for a shift of 15. The
+  reader clamps the gain to 10 (the specification's ``g``), so 26 bits
+  hold every shifted sample before the saturation. The buffer's checker
+  asserts that no launch carries a larger gain.
+
+Everything else stays. Each butterfly adds the one bit that a window of
+equal full-scale samples needs, and the twiddle outputs (19, 20 and 21
+bits) set where the FFT rounds, so a narrower one would change the output.
+The window lists of the reader keep their 16-bit sample indices, because
+the derotation counts up to 65,536 samples from the section-B window. The
+counts below come from ``syn/area.sh UNIT build/area/UNIT`` (default build,
+macros as black boxes).
+
+================== ============= ============
+Unit               Cells before  Cells after
+================== ============= ============
+``fmg_fft``        44,963        44,963
+``fmg_win_reader`` 50,954        50,894
+================== ============= ============
+
 Channel estimator, equalizer and output
 ---------------------------------------
 
@@ -349,6 +381,96 @@ FRAME headers in one slot per stream. An age matrix orders headers that
 become due together. A header waits while any earlier record of its own
 stream is still in the buffer or on the bus, which never delays it while
 ``tready`` stays high.
+
+Area
+~~~~
+
+The estimator was 141,862 generic cells with 12,563 flops
+(``syn/area.sh fmg_chan_est build/area/fmg_chan_est``, default build,
+macros as black boxes), and most of it was multipliers. It is now
+107,858 cells with 11,752 flops. Every record, slip, count and busy flag
+is meant to come out in the same cycle with the same bits as before, and
+the unit and top-level tests pass unchanged. The savings come from
+multipliers that were idle most of the time and now do a second job, and
+from widths that were larger than the values they can hold.
+
+We share these multipliers:
+
+* The pilot tracker has one set of four. For a window it equalizes the
+  pilots 2 to 9 cycles after its start, forms the mirrored-pair products
+  25 to 32 cycles after it and scales the drift at cycle 53, and windows
+  are 256 cycles apart. The frac factor 20,764 is half the step factor
+  41,528, so frac is the step product shifted one bit further.
+* The inverse pass lends Hn squared and Hn times the reciprocal to the
+  equalizer's four apply multipliers, and the reliability product to one
+  of its phase-correction multipliers. Second passes run one at a time,
+  and their pipelines never claim a multiplier in the same cycle. Counted
+  from the equalizer's last read, its last apply product comes at cycle 1
+  and its last phase-correction product at cycle 5, while an inverse pass
+  that follows squares from cycle 5 and takes the other products from
+  cycle 15. Counted from an inverse pass's last read, its last borrowed
+  product comes at cycle 13 and the next equalizer pass multiplies from
+  cycle 20.
+* In the LS pass one pair of squarers serves both ``|Xn|^2`` and the noise
+  power. H is only kept on even bins and the noise only sums odd ones, so
+  an odd bin squares Y. The noise sum then goes through the same
+  reciprocal as ``|Xn|^2``, in the first slot after the window's last bin
+  that holds no even preamble bin (at most one cycle late). Its scale is
+  still written a cycle before the window is handed on.
+* The equalizer counts ``k step`` up from ``-100 step`` instead of
+  multiplying, with a double step across DC.
+
+The reliability product takes the top 18 bits of ``|Hn|^2``, which reach
+2^17 when both parts of Hn are -2^17. A signed multiplier input cannot hold
+that value, so it is halved and the product doubled. The checker asserts
+that no shared multiplier is claimed twice in a cycle.
+
+These widths were larger than their bounds:
+
+* A nonzero ``|Xn|^2`` is at least 2^28 and a nonzero ``|Hn|^2`` at least
+  2^32, because both are normalized. The reciprocal only looks at 18 bits
+  from the leading one down, so it gets 21 bits of each and the lead is
+  counted from the dropped bits.
+* The rotation CORDIC's angle starts within a quarter turn, and a
+  micro-rotation by ``a`` leaves at most ``max(a, B - a)`` of a bound ``B``.
+  The angle register of each stage is therefore as wide as that bound,
+  from 20 bits down to 3.
+* The pilot CORDIC's inputs stay below 2^22: a pilot is at most
+  ``2^17 - 1`` times 32, the phase sum eight of them times 4, and the slope
+  sum four pairs of two 2^34 products over 2^8 and then 2^7. Its input is
+  23 bits instead of 24.
+
+The previous common phase of each stream (32 x 18 bits, read once when a
+window's pilots start) is now a RAM behind ``fmg_ram_1r1w``. A preamble
+clears it through a flag per stream, so the RAM has one writer. At 576 bits
+it is still built from flops.
+
+We kept the rest. The estimate stays at 32 bits with 27 fraction bits, as
+explained above. The only per-stream array is the common phase, and the
+queue arrays (the two-entry window queue, the bank tags and noise scales of
+the LS pass, the eight pilots) are a few hundred bits each. No two of them
+are read together, so none can share a register-file word large enough for
+a macro. The carrier store's read select over its 50 macro rows comes with
+the tiling. Three-multiply complex products need a pre-add stage, and an
+iterative pilot CORDIC would need more cycles, and both would move the
+records in time.
+
+The output buffer counted a stream's records in the buffer or on the bus
+with 4 bits. Every record from the equalizer is 101 beats, a record is
+taken only while at most 411 beats are queued, and at most three beats wait
+outside the FIFO, so a stream never has more than six records in flight and
+3 bits hold the count. The checker asserts that it never wraps.
+
+The rotation CORDIC's angle update is no longer the line that mutant m37
+changed, so that row left the mutant table. The other rows in these files
+moved to their new line numbers and were not run again.
+
+================== ============= ============
+Unit               Cells before  Cells after
+================== ============= ============
+``fmg_chan_est``   141,862       107,858
+``fmg_out_buf``    33,014        32,790
+================== ============= ============
 
 Register file
 -------------

@@ -103,7 +103,7 @@ mutant and CI figures come from `.ci/run` on the final tree.
 | Tests | all pass | 91 passed, 0 failed, no known failures | `make test` |
 | Line and branch coverage | 90% each | 98.5% lines (648 of 658), 99.0% branches (1,269 of 1,282), 55 of 55 cover points, over the 1- and 8-stream builds | `make coverage` |
 | Formal proofs | pass | 17 of 17 proofs and their four concurrent-SVA simulations (bounds in `formal/README.rst`) | `make formal` |
-| Mutants | all killed, at most two waived | 45 killed, 2 waived with their reasons and 1 proved equivalent (`formal/pilot_busy`), of 48 (deliberate test bugs on copies, `dv/mutants/table.rst`) | `make mutants` |
+| Mutants | all killed, at most two waived | 45 killed, 2 waived with their reasons and 1 proved equivalent (`formal/pilot_busy`), of 48 (deliberate test bugs on copies, `dv/mutants/table.rst`). Row m37 has since left the table with its line, and the rows in the channel estimator, output buffer and window buffer were not run again after their area work | `make mutants` |
 | Clock at the ASAP7 slow corner, after synthesis | 425 MHz (2,353 ps), no negative slack | missed or unmeasured (known issues). Eight units synthesized alone meet it with +814.8 ps or more (Synthesis by unit). The fine-timing engine's best figure is a worst setup slack of -317.5 ps on 16 endpoints, on an older tree before the far-path scan. The full design, the engine, the correlator, the history and the channel estimator did not finish synthesis here | `make synth SYN_TOP=<unit>`; the engine's figure from the flow's `synth` step with `DESIGN_NAME=fmg_fine_timing`, timed by `syn/synth_timing.tcl` |
 | Layout, `fmg_ingress` at 32 streams | every net routed, no DRC, no negative slack | 2,065 cells, routed with 0 DRC violations, worst setup slack +1,313 ps, worst hold slack +0.8 ps (worst over the slow and fast corners) | `make pnr PNR_TOP=fmg_ingress PNR_PARAMS="NUM_STREAMS 32" PNR_VARIANT=pnr_ingress_s32` |
 | Layouts of small units | every net routed, no DRC, no negative slack | `fmg_ref_ram` 103 cells, setup +1,488 ps, hold +35.2 ps. One FFT SDF stage (DELAY 128) 748 cells, +1,252 / +17.0 ps. `fmg_ft_queue` 98 cells, +1,497 / +7.6 ps. `fmg_fft_reorder` 749 cells, +1,259 / +20.8 ps. `fmg_out_buf` at 8 streams 10,478 cells (15,201 placed, 12 macros, 153 minutes of flow), +392.1 / +2.0 ps. All routed with 0 DRC on commit 19ca627. `fmg_cfo` 21,942 cells (26,821 placed, 10 macros, 4,270 um2, 43.9% utilization, 133 minutes of flow), +1,169.1 / +34.2 ps, on commit bdab017. The slack is the worst over the slow and fast corners | `make pnr PNR_TOP=fmg_ref_ram PNR_PARAMS="" PNR_VARIANT=pnr_ref_ram CORE_UTILIZATION=20`, and likewise `PNR_TOP=fmg_fft_sdf_stage PNR_PARAMS="DELAY 128 IN_W 19 MINUS_J 0"`, `PNR_TOP=fmg_ft_queue`, `PNR_TOP=fmg_fft_reorder` `PNR_TOP=fmg_out_buf PNR_PARAMS="NUM_STREAMS 8"` and `PNR_TOP=fmg_cfo PNR_PARAMS="" PNR_VARIANT=pnr_cfo` |
@@ -146,14 +146,19 @@ A generic yosys count (default build, macros as black boxes, `synth -flatten
 |---|---|---|---|---|
 | `fmg_history` | 68,105 to 49,649 | 17,307 to 8,083 | the RAM wrapper's read hold | removed in its eight banks, which take every read in the next cycle (also in the FFT's reorder banks) |
 | `fmg_fine_timing` | 421,194 | 30,465 | NCO sine tables, far window (304 x 34 bits), 232-lag accumulators | the NCO lanes read each 8-kbit table half once (about 40% less table logic) and the far accumulators are 24 bits. The far window and accumulators are read in parallel every cycle, so they stay in flops |
-| `fmg_chan_est` | 141,736 | 12,565 | per-stream and queue arrays | none. Each array is under the 4,096 bits at which a macro pays |
+| `fmg_chan_est` | 141,862 to 107,858 | 12,563 to 11,752 | per-stream and queue arrays, multiplier use, widths against the specification's bounds | idle multipliers take a second job (pilot tracker, inverse pass on the equalizer's multipliers, one squarer pair and one reciprocal in the LS pass), and the CORDIC and reciprocal inputs are as wide as their bounds. No array is large enough for a macro (`doc/design.rst`, "Channel estimator, equalizer and output") |
 | `fmg_regs` | 120,851 | 16,546 | per-stream registers, counters | none. The per-stream registers drive every stream's configuration in parallel, and the counters stay in flops (`doc/design.rst`, "Register file") |
 | `fmg_correlator` | 76,102 | 6,637 | RAM use, arrays | none found worth changing |
 
 `fmg_out_buf`'s pending FRAME headers (4,928 bits) stay in flops because
 every slot compares its release cycle and epoch each cycle. Synthesis now
 runs with `SYNTH_MEMORY_MAX_BITS` at 8,192, the size of a sine table half.
-Widths were not audited against the specification's bounds in full.
+The back units' widths were audited against the specification's bounds.
+`fmg_out_buf` went from 33,014 to 32,790 cells (3-bit record counts) and
+`fmg_win_reader` from 50,954 to 50,894 (a 26-bit gain shifter).
+`fmg_fft` stays at 44,963, because synthesis already dropped the one
+extra bit of its twiddle products (`doc/design.rst`, "FFT"). The other
+units' widths were not audited.
 
 ## Known issues
 
