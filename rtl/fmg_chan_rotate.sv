@@ -21,7 +21,9 @@ module fmg_chan_rotate #(
 
   localparam int unsigned ITERATIONS = 18;
   localparam int unsigned GUARD_W = 3;
-  localparam int unsigned XY_W = TRIG_W + GUARD_W + 1;
+  // The vector grows to just under 2^19 and each truncated shift adds less
+  // than an LSB, so both parts stay far inside 21 bits
+  localparam int unsigned XY_W = TRIG_W + GUARD_W;
   localparam int unsigned STAGES = ITERATIONS + 2;
 
   // 2^19 / 1.6467602581, the inverse gain of 18 micro-rotations
