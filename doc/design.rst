@@ -388,7 +388,7 @@ Area
 The estimator was 141,862 generic cells with 12,563 flops
 (``syn/area.sh fmg_chan_est build/area/fmg_chan_est``, default build,
 macros as black boxes), and most of it was multipliers. It is now
-107,858 cells with 11,752 flops. Every record, slip, count and busy flag
+107,474 cells with 11,718 flops. Every record, slip, count and busy flag
 is meant to come out in the same cycle with the same bits as before, and
 the unit and top-level tests pass unchanged. The savings come from
 multipliers that were idle most of the time and now do a second job, and
@@ -416,7 +416,7 @@ We share these multipliers:
   an odd bin squares Y. The noise sum then goes through the same
   reciprocal as ``|Xn|^2``, in the first slot after the window's last bin
   that holds no even preamble bin (at most one cycle late). Its scale is
-  still written a cycle before the window is handed on.
+  still written before the window is handed on.
 * The equalizer counts ``k step`` up from ``-100 step`` instead of
   multiplying, with a double step across DC.
 
@@ -434,7 +434,10 @@ These widths were larger than their bounds:
 * The rotation CORDIC's angle starts within a quarter turn, and a
   micro-rotation by ``a`` leaves at most ``max(a, B - a)`` of a bound ``B``.
   The angle register of each stage is therefore as wide as that bound,
-  from 20 bits down to 3.
+  from 20 bits down to 3. Its start vector is scaled so that the vector
+  grows to just under 2^19, and each truncated shift adds less than an LSB,
+  so the two parts take 21 bits instead of 22. We compared both changes
+  with the previous CORDIC over all 2^20 angles.
 * The pilot CORDIC's inputs stay below 2^22: a pilot is at most
   ``2^17 - 1`` times 32, the phase sum eight of them times 4, and the slope
   sum four pairs of two 2^34 products over 2^8 and then 2^7. Its input is
@@ -468,7 +471,7 @@ moved to their new line numbers and were not run again.
 ================== ============= ============
 Unit               Cells before  Cells after
 ================== ============= ============
-``fmg_chan_est``   141,862       107,858
+``fmg_chan_est``   141,862       107,474
 ``fmg_out_buf``    33,014        32,790
 ================== ============= ============
 
