@@ -32,6 +32,7 @@ module fmg_chan_est_checker
     input logic                               inv_lend_square,
     input logic                               inv_lend_scale,
     input logic                               inv_lend_weight,
+    input logic                               inv_lend_step,
     input logic         [                2:0] pilot_product_claims,
     input logic                               chan_out_valid,
     input record_beat_t                       chan_out_beat,
@@ -99,7 +100,8 @@ module fmg_chan_est_checker
   else $error("chan_est: inverse pass lent operands to a busy equalizer");
 
   a_lend_weight_while_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) eq_apply_valid |-> !inv_lend_weight)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eq_apply_valid |-> !inv_lend_weight && !inv_lend_step)
   else $error("chan_est: inverse pass lent operands to a busy phase correction");
 
   a_pilot_products_one_user :
@@ -176,6 +178,7 @@ bind fmg_chan_est fmg_chan_est_checker #(
     .inv_lend_square     (inv_eq_lend.square),
     .inv_lend_scale      (inv_eq_lend.scale),
     .inv_lend_weight     (inv_eq_lend.weight),
+    .inv_lend_step       (inv_eq_lend.step),
     .pilot_product_claims({u_pilot.read_valid_q, u_pilot.strip_valid_q, u_pilot.step_claim}),
     .chan_out_valid      (chan_out_valid),
     .chan_out_beat       (chan_out_beat),

@@ -4,7 +4,7 @@
 // cycle, and store conj(H) / |H|^2 as a normalized mantissa with a shift,
 // together with the reliability 16 |H|^2 / sigma2. The pilot inverses also go
 // to a small store of their own so that pilot tracking never waits for the
-// carrier store. Four of the multiplies borrow the equalizer's multipliers.
+// carrier store. Its multiplies borrow the equalizer's multipliers.
 module fmg_chan_inverse
   import fmg_pkg::*;
   import fmg_chan_pkg::*;
@@ -131,6 +131,9 @@ module fmg_chan_inverse
   logic signed   [    REL_SHIFT_W-1:0] rel_shift;
   logic signed   [    REL_SHIFT_W-1:0] inv_shift;
   logic signed   [          INV_W-1:0] weight_value;
+  logic                                recip_step_valid;
+  logic signed   [          INV_W-1:0] recip_step_seed;
+  logic signed   [          INV_W-1:0] recip_step_delta;
 
   logic          [  REL_PRODUCT_W-1:0] rel_half_q15;
   logic                                rel_saturate_q15;
@@ -234,7 +237,10 @@ module fmg_chan_inverse
           scale_factor: $signed({1'b0, recip_out_mantissa}),
           weight: recip_out_valid,
           weight_value: weight_value,
-          weight_factor: INV_W'(recip_out_side.carrier.noise_scale)
+          weight_factor: INV_W'(recip_out_side.carrier.noise_scale),
+          step: recip_step_valid,
+          step_seed: recip_step_seed,
+          step_delta: recip_step_delta
       };
 
   // The top of |Hn|^2 reaches 2^17 only when both parts of Hn are -2^17,
@@ -269,7 +275,11 @@ module fmg_chan_inverse
       .out_zero    (recip_out_zero),
       .out_mantissa(recip_out_mantissa),
       .out_lead    (recip_out_lead),
-      .out_side    (recip_out_side)
+      .out_side    (recip_out_side),
+      .step_valid  (recip_step_valid),
+      .step_seed   (recip_step_seed),
+      .step_delta  (recip_step_delta),
+      .step_product(eq_inv_products.step)
   );
 
   // The inverse is conj(Hn) * r * 2^(shift - lead - 4), so its mantissa is

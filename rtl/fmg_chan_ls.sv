@@ -139,6 +139,10 @@ module fmg_chan_ls
   logic recip_out_zero;
   logic [16:0] recip_out_mantissa;
   logic [NOISE_LEAD_W-1:0] recip_out_lead;
+  logic recip_step_valid;
+  logic signed [17:0] recip_step_seed;
+  logic signed [17:0] recip_step_delta;
+  logic signed [35:0] recip_step_product_q;
 
   logic signed [SAMPLE_W_MAX+17:0] g_re_q16;
   logic signed [SAMPLE_W_MAX+17:0] g_im_q16;
@@ -377,8 +381,18 @@ module fmg_chan_ls
       .out_zero    (recip_out_zero),
       .out_mantissa(recip_out_mantissa),
       .out_lead    (recip_out_lead),
-      .out_side    (recip_out_side)
+      .out_side    (recip_out_side),
+      .step_valid  (recip_step_valid),
+      .step_seed   (recip_step_seed),
+      .step_delta  (recip_step_delta),
+      .step_product(recip_step_product_q)
   );
+
+  always_ff @(posedge clk) begin
+    if (recip_step_valid) begin
+      recip_step_product_q <= recip_step_seed * recip_step_delta;
+    end
+  end
 
   // conj(Xn) / |Xn|^2 as an 18-bit mantissa. H then needs a right shift of
   // lead - shift - 13 from the product scaled up to the H fraction, at most

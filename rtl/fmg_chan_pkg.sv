@@ -58,7 +58,8 @@ package fmg_chan_pkg;
 
   // Operands the inverse pass lends to the equalizer's multipliers, which
   // are idle while it runs: Hn squared, Hn times the reciprocal mantissa,
-  // and the top of |Hn|^2 times the noise scale
+  // the top of |Hn|^2 times the noise scale, and the reciprocal's Newton
+  // product
   typedef struct packed {
     logic                    square;
     cplx_mant_t              square_value;
@@ -68,6 +69,9 @@ package fmg_chan_pkg;
     logic                    weight;
     logic signed [INV_W-1:0] weight_value;
     logic signed [INV_W-1:0] weight_factor;
+    logic                    step;
+    logic signed [INV_W-1:0] step_seed;
+    logic signed [INV_W-1:0] step_delta;
   } lend_t;
 
   typedef struct packed {
@@ -76,6 +80,7 @@ package fmg_chan_pkg;
     logic signed [2*INV_W-1:0] scale_re;
     logic signed [2*INV_W-1:0] scale_im;
     logic signed [2*INV_W-1:0] weight;
+    logic signed [2*INV_W-1:0] step;
   } lent_products_t;
 
   // Tag fields a SYMBOL record carries

@@ -101,6 +101,8 @@ module fmg_equalizer
   logic signed [2*INV_W-1:0] lent_scale_im;
   logic signed [EQ_W-1:0] rc_a;
   logic signed [17:0] rc_b;
+  logic signed [EQ_W-1:0] is_a;
+  logic signed [17:0] is_b;
   logic rotate_valid_q1;
   logic signed [ROTATE_PRODUCT_W-1:0] rc_q1;
   logic signed [ROTATE_PRODUCT_W-1:0] is_q1;
@@ -260,15 +262,20 @@ module fmg_equalizer
   end
 
   // The inverse pass lends its reliability product to the first multiplier
+  // and its reciprocal's Newton product to the second
   assign rc_a = inv_eq_lend.weight ? inv_eq_lend.weight_value : apply_value.re;
   assign rc_b = inv_eq_lend.weight ? inv_eq_lend.weight_factor : trig_cos;
+  assign is_a = inv_eq_lend.step ? inv_eq_lend.step_seed : apply_value.im;
+  assign is_b = inv_eq_lend.step ? inv_eq_lend.step_delta : trig_sin;
 
   always_ff @(posedge clk) begin
     if (apply_valid || inv_eq_lend.weight) begin
       rc_q1 <= rc_a * rc_b;
     end
+    if (apply_valid || inv_eq_lend.step) begin
+      is_q1 <= is_a * is_b;
+    end
     if (apply_valid) begin
-      is_q1   <= apply_value.im * trig_sin;
       ic_q1   <= apply_value.im * trig_cos;
       rs_q1   <= apply_value.re * trig_sin;
       side_q1 <= '{index: trig_index, reliability: apply_side.reliability};
@@ -311,7 +318,8 @@ module fmg_equalizer
           square_im: lent_square_im,
           scale_re: lent_scale_re,
           scale_im: lent_scale_im,
-          weight: rc_q1
+          weight: rc_q1,
+          step: is_q1
       };
 
   always_ff @(posedge clk) begin

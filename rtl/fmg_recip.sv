@@ -4,10 +4,13 @@
 // a seed good to about 9 bits, and one Newton step brings it to 17 bits. The
 // result is 1/x = mantissa * 2^-(17 + lead) with the mantissa in
 // [2^16, 2^17). Side data travels with each value so callers need no latency.
+// The caller registers the Newton product, so that it can put it on a
+// multiplier it shares.
 module fmg_recip #(
     parameter int unsigned IN_W = 36,
     parameter type side_t = logic,
-    localparam int unsigned LEAD_W = $clog2(IN_W)
+    localparam int unsigned LEAD_W = $clog2(IN_W),
+    localparam int unsigned STEP_W = 18
 ) (
     input  logic               clk,
     input  logic               rst_n,
@@ -18,7 +21,12 @@ module fmg_recip #(
     output logic               out_zero,
     output logic  [      16:0] out_mantissa,
     output logic  [LEAD_W-1:0] out_lead,
-    output side_t              out_side
+    output side_t              out_side,
+
+    output logic                       step_valid,
+    output logic signed [  STEP_W-1:0] step_seed,
+    output logic signed [  STEP_W-1:0] step_delta,
+    input  logic signed [2*STEP_W-1:0] step_product
 );
 
   localparam int unsigned NORM_W = 18;
@@ -165,13 +173,19 @@ module fmg_recip #(
       side_q6  <= side_q5;
     end
     if (valid_q[5]) begin
-      step_q7 <= $signed({1'b0, seed_q6}) * delta_q6;
       seed_q7 <= seed_q6;
       lead_q7 <= lead_q6;
       zero_q7 <= zero_q6;
       side_q7 <= side_q6;
     end
   end
+
+  // Newton product seed * delta, registered by the caller. Every seed is
+  // below 2^17, so it is a positive 18-bit signed factor.
+  assign step_valid = valid_q[5];
+  assign step_seed = $signed(seed_q6);
+  assign step_delta = delta_q6;
+  assign step_q7 = (2 * NORM_W + 1)'(step_product);
 
   // Round and clamp to [2^16, 2^17)
   assign refined = $signed(
