@@ -388,7 +388,7 @@ Area
 The estimator was 141,862 generic cells with 12,563 flops
 (``syn/area.sh fmg_chan_est build/area/fmg_chan_est``, default build,
 macros as black boxes), and most of it was multipliers. It is now
-107,474 cells with 11,718 flops. Every record, slip, count and busy flag
+105,613 cells with 11,703 flops. Every record, slip, count and busy flag
 is meant to come out in the same cycle with the same bits as before, and
 the unit and top-level tests pass unchanged. The savings come from
 multipliers that were idle most of the time and now do a second job, and
@@ -402,15 +402,17 @@ We share these multipliers:
   are 256 cycles apart. The frac factor 20,764 is half the step factor
   41,528, so frac is the step product shifted one bit further.
 * The inverse pass lends Hn squared and Hn times the reciprocal to the
-  equalizer's four apply multipliers, and the reliability product to one
-  of its phase-correction multipliers. Second passes run one at a time,
-  and their pipelines never claim a multiplier in the same cycle. Counted
-  from the equalizer's last read, its last apply product comes at cycle 1
-  and its last phase-correction product at cycle 5, while an inverse pass
-  that follows squares from cycle 5 and takes the other products from
-  cycle 15. Counted from an inverse pass's last read, its last borrowed
-  product comes at cycle 13 and the next equalizer pass multiplies from
-  cycle 20.
+  equalizer's four apply multipliers, and the reliability product and its
+  reciprocal's Newton product to two of its phase-correction multipliers.
+  The reciprocal therefore leaves its Newton product to the caller, and
+  the LS pass keeps a multiplier of its own for it. Second passes run one
+  at a time, and their pipelines never claim a multiplier in the same
+  cycle. Counted from the equalizer's last read, its last apply product
+  comes at cycle 1 and its last phase-correction product at cycle 5, while
+  an inverse pass that follows squares from cycle 5 and takes the other
+  products from cycle 13. Counted from an inverse pass's last read, its
+  last borrowed product comes at cycle 13 and the next equalizer pass
+  multiplies from cycle 20.
 * In the LS pass one pair of squarers serves both ``|Xn|^2`` and the noise
   power. H is only kept on even bins and the noise only sums odd ones, so
   an odd bin squares Y. The noise sum then goes through the same
@@ -471,7 +473,7 @@ moved to their new line numbers and were not run again.
 ================== ============= ============
 Unit               Cells before  Cells after
 ================== ============= ============
-``fmg_chan_est``   141,862       107,474
+``fmg_chan_est``   141,862       105,613
 ``fmg_out_buf``    33,014        32,790
 ================== ============= ============
 

@@ -146,7 +146,7 @@ A generic yosys count (default build, macros as black boxes, `synth -flatten
 |---|---|---|---|---|
 | `fmg_history` | 68,105 to 49,649 | 17,307 to 8,083 | the RAM wrapper's read hold | removed in its eight banks, which take every read in the next cycle (also in the FFT's reorder banks) |
 | `fmg_fine_timing` | 421,194 | 30,465 | NCO sine tables, far window (304 x 34 bits), 232-lag accumulators | the NCO lanes read each 8-kbit table half once (about 40% less table logic) and the far accumulators are 24 bits. The far window and accumulators are read in parallel every cycle, so they stay in flops |
-| `fmg_chan_est` | 141,862 to 107,474 | 12,563 to 11,718 | per-stream and queue arrays, multiplier use, widths against the specification's bounds | idle multipliers take a second job (pilot tracker, inverse pass on the equalizer's multipliers, one squarer pair and one reciprocal in the LS pass), and the CORDIC and reciprocal inputs are as wide as their bounds. No array is large enough for a macro (`doc/design.rst`, "Channel estimator, equalizer and output") |
+| `fmg_chan_est` | 141,862 to 105,613 | 12,563 to 11,703 | per-stream and queue arrays, multiplier use, widths against the specification's bounds | idle multipliers take a second job (pilot tracker, inverse pass on the equalizer's multipliers, one squarer pair and one reciprocal in the LS pass), and the CORDIC and reciprocal inputs are as wide as their bounds. No array is large enough for a macro (`doc/design.rst`, "Channel estimator, equalizer and output") |
 | `fmg_regs` | 120,851 | 16,546 | per-stream registers, counters | none. The per-stream registers drive every stream's configuration in parallel, and the counters stay in flops (`doc/design.rst`, "Register file") |
 | `fmg_correlator` | 76,102 | 6,637 | RAM use, arrays | none found worth changing |
 
