@@ -21,7 +21,9 @@ module fmg_chan_rotate #(
 
   localparam int unsigned ITERATIONS = 18;
   localparam int unsigned GUARD_W = 3;
-  localparam int unsigned XY_W = TRIG_W + GUARD_W + 1;
+  // The vector grows to just under 2^19 and each truncated shift adds less
+  // than an LSB, so both parts stay far inside 21 bits
+  localparam int unsigned XY_W = TRIG_W + GUARD_W;
   localparam int unsigned STAGES = ITERATIONS + 2;
 
   // 2^19 / 1.6467602581, the inverse gain of 18 micro-rotations
@@ -51,6 +53,18 @@ module fmg_chan_rotate #(
     20'd77376,
     20'd131072
   };
+
+  // Width of z before micro-rotation i. The folded angle is within a
+  // quarter turn, and a step from a bound B leaves at most max(a, B - a)
+  // for the table angle a, so the bits above that width are sign copies.
+  function automatic int unsigned z_width(int unsigned stage);
+    longint bound = longint'(QUARTER_TURN);
+    for (int unsigned i = 0; i < stage; i++) begin
+      longint step = longint'(ATAN_TABLE[i]);
+      bound = (bound - step > step) ? bound - step : step;
+    end
+    return $clog2(bound + 1) + 1;
+  endfunction
 
   logic        [ STAGES-1:0] valid_q;
   logic signed [   XY_W-1:0] x_q         [ITERATIONS+1];
@@ -106,10 +120,12 @@ module fmg_chan_rotate #(
     end
 
     if (i < ITERATIONS - 1) begin : g_angle
+      localparam int unsigned NEXT_W = z_width(i + 1);
+
       always_ff @(posedge clk) begin
         if (valid_q[i]) begin
-          z_q[i+1] <= (z_q[i] >= 0) ? z_q[i] - ANGLE_W'(ATAN_TABLE[i])
-                                    : z_q[i] + ANGLE_W'(ATAN_TABLE[i]);
+          z_q[i+1] <= ANGLE_W'($signed(NEXT_W'((z_q[i] >= 0) ? z_q[i] - ANGLE_W'(ATAN_TABLE[i])
+                                                            : z_q[i] + ANGLE_W'(ATAN_TABLE[i]))));
         end
       end
     end

@@ -172,7 +172,7 @@ A generic yosys count (default build, macros as black boxes, `synth -flatten
 |---|---|---|---|---|
 | `fmg_history` | 68,105 to 49,649 | 17,307 to 8,083 | the RAM wrapper's read hold | removed in its eight banks, which take every read in the next cycle (also in the FFT's reorder banks) |
 | `fmg_fine_timing` | 421,194 | 30,465 | NCO sine tables, far window (304 x 34 bits), 232-lag accumulators | the NCO lanes read each 8-kbit table half once (about 40% less table logic, since replaced, below) and the far accumulators are 24 bits. The far window and accumulators are read in parallel every cycle, so they stay in flops |
-| `fmg_chan_est` | 141,736 | 12,565 | per-stream and queue arrays | none. Each array is under the 4,096 bits at which a macro pays |
+| `fmg_chan_est` | 141,862 to 105,613 | 12,563 to 11,703 | per-stream and queue arrays, multiplier use, widths against the specification's bounds | idle multipliers take a second job (pilot tracker, inverse pass on the equalizer's multipliers, one squarer pair and one reciprocal in the LS pass), and the CORDIC and reciprocal inputs are as wide as their bounds. No array is large enough for a macro (`doc/design.rst`, "Channel estimator, equalizer and output") |
 | `fmg_regs` | 120,851 to 37,750 | 16,546 to 5,497 | per-stream registers, counters | the counters moved to a RAM that is drained one stream a cycle, ten register-file macros at 32 streams (design notes, "Register file"). The per-stream registers drive every stream's configuration in parallel, so they stay in flops |
 | `fmg_correlator` | 76,102 to 55,164 | 6,637 to 3,855 | carried sums and tags, products, squares, widths | three-multiply conjugate products, squarer trees, a delay RAM for the sums, index and state, and narrower norm shifts (Design notes, "Correlator and CFO") |
 
@@ -181,7 +181,12 @@ every slot compares its release cycle and epoch each cycle. Synthesis now
 runs with `SYNTH_MEMORY_MAX_BITS` at 8,192.
 The widths of the correlator, scheduler, history, ingress, CFO unit and
 CORDIC were audited against the specification's bounds, with their counts
-before and after in the design notes. The other units' widths were not.
+before and after in the design notes.
+The back units' widths were audited against the specification's bounds.
+`fmg_out_buf` went from 33,014 to 32,790 cells (3-bit record counts) and
+`fmg_win_reader` from 50,954 to 50,894 (a 26-bit gain shifter).
+`fmg_fft` stays at 44,963, because synthesis already dropped the one
+extra bit of its twiddle products (`doc/design.rst`, "FFT").
 
 The NCO lane was later rebuilt around a 256-entry octant table with a
 first-order correction and three rotation multiplies (Design notes,
