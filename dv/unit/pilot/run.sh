@@ -14,6 +14,7 @@ cd "$root"
   --Mdir "$build/obj_dir" -o tb_fmg_chan_pilot \
   rtl/fmg_pkg.sv \
   rtl/fmg_chan_pkg.sv \
+  rtl/fmg_ram_1r1w.sv \
   rtl/fmg_recip.sv \
   rtl/fmg_chan_vector.sv \
   rtl/fmg_chan_apply.sv \
