@@ -42,6 +42,8 @@ module fmg_chan_pilot
   // of them, times 4) and the slope sum (four pairs of two products of
   // 2^34 over 2^8, then over 2^7) all stay below 2^22
   localparam int unsigned VECTOR_W = 23;
+  // The CORDIC holds at most one vector a stage, 18 in all
+  localparam int unsigned VECTOR_COUNT_W = 5;
   localparam int unsigned SUM_PHASE_W = EQ_W + 4;
   localparam int unsigned PRODUCT_W = 2 * EQ_W;
   localparam int unsigned PAIR_TERM_W = PRODUCT_W - 8;
@@ -108,6 +110,7 @@ module fmg_chan_pilot
   logic signed [VECTOR_W-1:0] vector_in_im;
   vector_side_t vector_in_side;
   logic vector_out_valid;
+  logic [VECTOR_COUNT_W-1:0] vector_count_q;
   logic signed [TURN_W-1:0] vector_out_angle;
   vector_side_t vector_out_side;
 
@@ -265,6 +268,15 @@ module fmg_chan_pilot
       vector_in_re        = VECTOR_W'(slope_sum_re_q >>> 7);
       vector_in_im        = VECTOR_W'(slope_sum_im_q >>> 7);
       vector_in_side.kind = VECTOR_SLOPE;
+    end
+  end
+
+  // Vectors inside the CORDIC, so that busy covers its whole latency
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vector_count_q <= '0;
+    end else if (vector_in_valid != vector_out_valid) begin
+      vector_count_q <= vector_in_valid ? vector_count_q + 1'b1 : vector_count_q - 1'b1;
     end
   end
 
@@ -460,7 +472,7 @@ module fmg_chan_pilot
 
   assign busy = reading_q || read_valid_q || apply_valid || vector_in_valid || vector_out_valid
       || strip_valid_q || phase_ready_q || pair_valid_q1 || pair_valid_q2 || slope_ready_q
-      || phase_known_q || finish_q1 || done;
+      || phase_known_q || finish_q1 || done || vector_count_q != '0;
 
   function automatic logic signed [EQ_W-1:0] saturate_eq(logic signed [APPLY_SCALED_W-1:0] value);
     if (value > EQ_MAX) begin

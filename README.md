@@ -101,7 +101,7 @@ mutant and CI figures come from `.ci/run` on the final tree.
 | Equalized-carrier error by level, SUI-1, 30 dB | within 64 LSB RMS and 256 LSB peak | worst record RMS and peak at 0, -9, -18, -27, -36, -45, -54 and -63 dB: 12.6/50, 10.0/34, 11.4/59, 9.1/37, 12.0/38, 15.8/115, 10.8/38 and 9.3/39 LSB. Frames were found at every level, so the sweep did not reach a level where detection stops | `make -C dv/tb test TESTS=level_sweep` |
 | Dropped samples, 32 streams at 11 Msps | none over 200 frames each | none: 32 streams at 11 Msps, 200 frames each (1,056-sample frames of preamble, FCH and one symbol at a 1/32 prefix, gaps of 700 to 763 samples), 6,400 of 6,400 frames found and matched | `dv/tb/targets.sh target_nodrop 0 9 3` |
 | Tests | all pass | 91 passed, 0 failed, no known failures | `make test` |
-| Tests added since | all pass | `unit_ram` (RAM wrappers with macros against the behavioural models): 2 passed in 34 s with 2 jobs. `unit_pilot` (pilot tracker busy): 1 failed, a known failure. `make test` has not been run on this tree | `TEST_JOBS=2 scripts/run_tests.sh unit_ram`, `dv/unit/pilot/run.sh` |
+| Tests added since | all pass | `unit_ram` (RAM wrappers with macros against the behavioural models): 2 passed in 34 s with 2 jobs. `unit_pilot` (pilot tracker busy): passes since the tracker counts the vectors inside its CORDIC. `make test` has not been run on this tree | `TEST_JOBS=2 scripts/run_tests.sh unit_ram`, `dv/unit/pilot/run.sh` |
 | Line and branch coverage | 90% each | 98.5% lines (648 of 658), 99.0% branches (1,269 of 1,282), 55 of 55 cover points, over the 1- and 8-stream builds | `make coverage` |
 | Formal proofs | pass | 17 of 17 proofs and their four concurrent-SVA simulations (bounds in `formal/README.rst`). The two `est_busy` tasks added since pass on their own, and `make formal` has not been run with them | `make formal`, `sby -f formal/est_busy/est_busy.sby prove cover` |
 | Mutants | all killed, at most two waived | 45 killed, 1 waived with its reason and 2 proved equivalent (m40 by `formal/pilot_busy`, m06 by `formal/est_busy`), of 48 (deliberate test bugs on copies, `dv/mutants/table.rst`). The 45 kills are from `make mutants` before m06 was settled. Run alone, m06 survives its test (`dv/unit/sym/run.sh`) | `make mutants`, `MUTANT_JOBS=1 dv/mutants/run.sh m06` |
@@ -314,14 +314,6 @@ test: the failing tests stay in the suite.
   all exactly -4 - 4j takes R64 and the real part of P64 to 2^39, R64 then
   reads as negative, and the stream detects nothing there. No test drives
   it.
-- The pilot tracker's own `busy` is low in about 25 of the 55 cycles of
-  each symbol, while the pilot angles and then the phase sum are inside
-  the CORDIC, so `chan_pilot_unit` fails (known failure). The channel
-  estimator ORs the flag with its window queue, whose entry for the
-  symbol stays valid until the tracker is done, so the estimator's `busy`
-  and STATUS.IDLE should not see the gaps. That is proved only for the
-  cycle that mutant m06 changes (`formal/est_busy`), and a proof over all
-  cycles did not finish.
 - `make pnr` has laid out `fmg_ingress` (32 streams), `fmg_out_buf` (8
   streams), `fmg_cfo`, `fmg_ref_ram`, one FFT SDF stage, `fmg_fft_reorder`
   and `fmg_ft_queue`. `fmg_regs` at 1 stream (9,057 cells, with `CORE_UTILIZATION=20` for its 3,588 pins and `PNR_BUFFER_PERCENT=60` for the hold repair of its count-bus inputs) passed clock-tree synthesis at +0.3 ps hold and global routing at +1,054.6 ps setup, and was killed in detailed routing (27 violations left at 90% of its third iteration) while the machine was out of memory, so it is not signed off. Too big whole at any parameter:
