@@ -3,8 +3,8 @@
 // Jobs from the CFO unit are queued and served in order. Each job's history
 // span is copied, derotated, into one of two buffers while the previous job
 // is searched in the other: first the combined metric with the pseudo-path,
-// then the near and far sign-reference cross-correlations side by side. A far
-// first arrival has its start time read from the history. The decision goes
+// then the near and far sign-reference cross-correlation, two lags a cycle.
+// A far first arrival has its start time read from the history. The decision goes
 // to the scheduler and the window reader, and a found frame's header goes to
 // the output buffer with its release cycle.
 module fmg_fine_timing
@@ -110,8 +110,8 @@ module fmg_fine_timing
   cplx_pseudo_t  [                  1:0][BUF_LANES-1:0] pseudo_data;
   logic          [                  1:0]                metric_clean_read;
   logic          [                  1:0][   WORD_W-1:0] metric_clean_word;
-  logic                                                 xcorr_clean_read;
-  logic          [           WORD_W-1:0]                xcorr_clean_word;
+  logic          [                  1:0]                xcorr_clean_read;
+  logic          [                  1:0][   WORD_W-1:0] xcorr_clean_word;
   logic                                                 side_read;
   logic          [           WORD_W-1:0]                side_word;
   side_t         [        BUF_LANES-1:0]                side_data;
@@ -144,23 +144,12 @@ module fmg_fine_timing
   logic          [        FAR_MAG_W-1:0]                peak_before_q;
   logic          [        FAR_MAG_W-1:0]                peak_at_q;
   logic          [        FAR_MAG_W-1:0]                peak_after_q;
-  logic                                                 xcorr_shift_valid;
-  logic          [         XSHIFT_W-1:0]                xcorr_shift;
-  logic                                                 xcorr_max_valid;
-  logic          [            MAG_W-1:0]                xcorr_threshold;
-  logic                                                 xcorr_max_zero;
-  logic                                                 far_clean_read;
-  logic          [           WORD_W-1:0]                far_clean_word;
-  logic                                                 far_busy;
-  logic                                                 far_done;
   logic                                                 far_found;
   logic signed   [        FAR_LAG_W-1:0]                far_lag;
   logic                                                 far_edge;
   logic          [        FAR_MAG_W-1:0]                far_before;
   logic          [        FAR_MAG_W-1:0]                far_at;
   logic          [        FAR_MAG_W-1:0]                far_after;
-  logic                                                 near_done_q;
-  logic                                                 far_done_q;
 
   logic                                                 found_q;
   logic                                                 low_metric_q;
@@ -336,11 +325,9 @@ module fmg_fine_timing
       .side_data   (side_data)
   );
 
-  // The metric and the cross-correlations never read at the same time
-  assign clean_read[0] = metric_clean_read[0] || xcorr_clean_read;
-  assign clean_word[0] = xcorr_busy ? xcorr_clean_word : metric_clean_word[0];
-  assign clean_read[1] = metric_clean_read[1] || far_clean_read;
-  assign clean_word[1] = far_busy ? far_clean_word : metric_clean_word[1];
+  // The metric and the cross-correlation never read at the same time
+  assign clean_read = metric_clean_read | xcorr_clean_read;
+  assign clean_word = xcorr_busy ? xcorr_clean_word : metric_clean_word;
 
   fmg_ft_metric u_metric (
       .clk             (clk),
@@ -371,12 +358,13 @@ module fmg_fine_timing
       .start          (xcorr_start),
       .peak_pos       (metric_peak_pos),
       .early          (ctx.early),
+      .reach          (ctx.reach),
       .arrival_shift  (ctx.job.cfg.arrival_shift),
       .sign_re        (sign_re),
       .sign_im        (sign_im),
       .clean_read     (xcorr_clean_read),
       .clean_word     (xcorr_clean_word),
-      .clean_data     (clean_data[0]),
+      .clean_data     (clean_data),
       .busy           (xcorr_busy),
       .done           (xcorr_done),
       .arrival_lag    (xcorr_lag),
@@ -389,38 +377,12 @@ module fmg_fine_timing
       .peak_before_mag(xcorr_peak_before),
       .peak_at_mag    (xcorr_peak_at),
       .peak_after_mag (xcorr_peak_after),
-      .shift_valid    (xcorr_shift_valid),
-      .shift          (xcorr_shift),
-      .max_valid      (xcorr_max_valid),
-      .half_max       (xcorr_threshold),
-      .max_zero       (xcorr_max_zero)
-  );
-
-  fmg_ft_far u_far (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .start           (xcorr_start),
-      .peak_pos        (metric_peak_pos),
-      .early           (ctx.early),
-      .reach           (ctx.reach),
-      .sign_re         (sign_re),
-      .sign_im         (sign_im),
-      .near_shift_valid(xcorr_shift_valid),
-      .near_shift      (xcorr_shift),
-      .near_max_valid  (xcorr_max_valid),
-      .near_threshold  (xcorr_threshold),
-      .near_max_zero   (xcorr_max_zero),
-      .clean_read      (far_clean_read),
-      .clean_word      (far_clean_word),
-      .clean_data      (clean_data[1]),
-      .busy            (far_busy),
-      .done            (far_done),
-      .found           (far_found),
-      .arrival_lag     (far_lag),
-      .at_edge         (far_edge),
-      .mag_before      (far_before),
-      .mag_at          (far_at),
-      .mag_after       (far_after)
+      .far_found      (far_found),
+      .far_lag        (far_lag),
+      .far_edge       (far_edge),
+      .far_before     (far_before),
+      .far_at         (far_at),
+      .far_after      (far_after)
   );
 
   // Search sequence of the read buffer
@@ -443,8 +405,6 @@ module fmg_fine_timing
       before_q       <= '0;
       at_q           <= '0;
       after_q        <= '0;
-      near_done_q    <= 1'b0;
-      far_done_q     <= 1'b0;
       peak_lag_q     <= '0;
       peak_edge_q    <= 1'b0;
       peak_before_q  <= '0;
@@ -493,8 +453,6 @@ module fmg_fine_timing
             before_q      <= '0;
             at_q          <= '0;
             after_q       <= '0;
-            near_done_q   <= 1'b0;
-            far_done_q    <= 1'b0;
             far_q         <= 1'b0;
             far_lost_q    <= 1'b0;
             if (!metric_found) begin
@@ -508,33 +466,27 @@ module fmg_fine_timing
           end
         end
 
-        // Both scans run together and may finish in either order
+        // Near and far results come together
         SEARCH_XCORR: begin
           if (xcorr_done) begin
-            lag_q         <= xcorr_lag;
-            edge_q        <= xcorr_edge;
-            before_q      <= FAR_MAG_W'(xcorr_before);
-            at_q          <= FAR_MAG_W'(xcorr_at);
-            after_q       <= FAR_MAG_W'(xcorr_after);
-            peak_lag_q    <= xcorr_peak_lag;
-            peak_edge_q   <= xcorr_peak_edge;
-            peak_before_q <= FAR_MAG_W'(xcorr_peak_before);
-            peak_at_q     <= FAR_MAG_W'(xcorr_peak_at);
-            peak_after_q  <= FAR_MAG_W'(xcorr_peak_after);
-            near_done_q   <= 1'b1;
-          end
-          if (far_done) begin
-            far_q        <= far_found;
-            far_lag_q    <= far_lag;
-            far_edge_q   <= far_edge;
-            far_before_q <= far_before;
-            far_at_q     <= far_at;
-            far_after_q  <= far_after;
-            far_done_q   <= 1'b1;
-          end
-          if (near_done_q && far_done_q) begin
+            far_q          <= far_found;
+            far_lag_q      <= far_lag;
+            far_edge_q     <= far_edge;
+            far_before_q   <= far_before;
+            far_at_q       <= far_at;
+            far_after_q    <= far_after;
             search_state_q <= SEARCH_SIDE;
             side_step_q    <= '0;
+            lag_q          <= xcorr_lag;
+            edge_q         <= xcorr_edge;
+            before_q       <= FAR_MAG_W'(xcorr_before);
+            at_q           <= FAR_MAG_W'(xcorr_at);
+            after_q        <= FAR_MAG_W'(xcorr_after);
+            peak_lag_q     <= xcorr_peak_lag;
+            peak_edge_q    <= xcorr_peak_edge;
+            peak_before_q  <= FAR_MAG_W'(xcorr_peak_before);
+            peak_at_q      <= FAR_MAG_W'(xcorr_peak_at);
+            peak_after_q   <= FAR_MAG_W'(xcorr_peak_after);
           end
         end
 

@@ -16,19 +16,22 @@ package fmg_ft_pkg;
   localparam int unsigned SEARCH_MAX = 32;
   localparam int unsigned EARLY_MAX = 48;
   localparam int unsigned LATE_LAGS = 16;
-  localparam int unsigned NUM_LAGS = EARLY_MAX + LATE_LAGS + 4;
+  localparam int unsigned NUM_LAGS = EARLY_MAX + LATE_LAGS;
   localparam int unsigned LAG_W = 7;
   localparam int unsigned TAPS = 128;
   localparam int unsigned XSHIFT_W = 5;
 
-  // Far scan: 224 lags, four spare for the word alignment, eight a group.
-  // Each lag has two 64-tap halves, the second 64 samples later.
+  // Far lags, each with two 64-tap halves
   localparam int unsigned FAR_MAX = 224;
   localparam int unsigned FAR_HALF = 64;
-  localparam int unsigned FAR_LAGS = 232;
-  localparam int unsigned FAR_WINDOW = 304;
   localparam int unsigned FAR_LAG_W = 9;
   localparam int unsigned FAR_MAG_W = 37;
+
+  // Lag-serial cross-correlation: a 33-word window and two lags a cycle
+  localparam int unsigned XWINDOW = 132;
+  localparam int unsigned XHALF_W = 24;
+  localparam int unsigned XLOAD_WORDS = 17;
+  localparam int unsigned XCYCLES_MAX = 175;
 
   // Metric sums and mantissas
   localparam int unsigned PSEUDO_W = 18;
@@ -58,6 +61,24 @@ package fmg_ft_pkg;
     value.diff = (SAMPLE_W_MAX + 1)'(sample.re) - (SAMPLE_W_MAX + 1)'(sample.im);
     return value;
   endfunction
+
+  // Exact sums of one lag, whole and by 64-tap half
+  typedef struct packed {
+    logic signed [XACC_W-1:0] im;
+    logic signed [XACC_W-1:0] re;
+  } xsum_t;
+
+  typedef struct packed {
+    logic signed [XHALF_W-1:0] im;
+    logic signed [XHALF_W-1:0] re;
+  } xhalf_t;
+
+  // A lag pair in the trees: lag is the later slot, lag - 1 the other
+  typedef struct packed {
+    logic                        far_pair;
+    logic                        last;
+    logic signed [FAR_LAG_W-1:0] lag;
+  } xtag_t;
 
   typedef struct packed {
     logic [TIME_LO_W-1:0] time_lo;

@@ -22,12 +22,13 @@ rtl/fmg_fft_twiddle_rom.sv
 rtl/fmg_fine_timing.sv
 rtl/fmg_ft_buffer.sv
 rtl/fmg_ft_decide.sv
-rtl/fmg_ft_far.sv
 rtl/fmg_ft_metric.sv
 rtl/fmg_ft_queue.sv
 rtl/fmg_ft_ref.sv
 rtl/fmg_ft_snapshot.sv
 rtl/fmg_ft_xcorr.sv
+rtl/fmg_ft_xcorr_search.sv
+rtl/fmg_ft_xcorr_tree.sv
 rtl/fmg_history.sv
 rtl/fmg_ingress.sv
 rtl/fmg_nco_lane.sv

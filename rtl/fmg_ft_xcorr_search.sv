@@ -1,0 +1,509 @@
+// Magnitudes, near search and far result of the cross-correlation
+//
+// Near sums are stored by lag as they leave the trees, and their range sets
+// the shared shift. Sixteen squarers then give eight near magnitudes a cycle,
+// the maximum C follows, and parallel compares pick the near peak and first
+// arrival. Far pairs come out of the trees after that and are judged as they
+// pass, latest lag first, so the last hit seen is the earliest far arrival.
+module fmg_ft_xcorr_search
+  import fmg_pkg::*;
+  import fmg_ft_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                    start,
+    input logic [             5:0] early,
+    input logic [             7:0] reach,
+    input logic                    far_on,
+    input logic [FRAC_SHIFT_W-1:0] arrival_shift,
+
+    input logic              valid_q4,
+    input xtag_t             tag_q4,
+    input xsum_t  [1:0]      total_q4,
+    input xhalf_t [1:0][1:0] half_q4,
+
+    output logic             c_ready,
+    output logic             c_zero,
+    output logic             finished,
+    output logic [MAG_W-1:0] c_max,
+
+    output logic signed [LAG_W-1:0] arrival_lag,
+    output logic                    at_edge,
+    output logic        [MAG_W-1:0] mag_before,
+    output logic        [MAG_W-1:0] mag_at,
+    output logic        [MAG_W-1:0] mag_after,
+
+    output logic signed [LAG_W-1:0] peak_lag,
+    output logic                    peak_edge,
+    output logic        [MAG_W-1:0] peak_before_mag,
+    output logic        [MAG_W-1:0] peak_at_mag,
+    output logic        [MAG_W-1:0] peak_after_mag,
+
+    output logic                        far_found,
+    output logic                        far_hit,
+    output logic signed [FAR_LAG_W-1:0] far_lag,
+    output logic                        far_edge,
+    output logic        [FAR_MAG_W-1:0] far_before,
+    output logic        [FAR_MAG_W-1:0] far_at,
+    output logic        [FAR_MAG_W-1:0] far_after
+);
+
+  localparam int unsigned ENTRIES = NUM_LAGS;
+  localparam int unsigned ENTRY_W = $clog2(ENTRIES);
+  localparam int unsigned LANES = 8;
+  localparam int unsigned GROUP_W = $clog2(ENTRIES / LANES);
+  localparam int unsigned SQUARERS = 2 * LANES;
+  localparam int unsigned NEAR_W = 16;
+  localparam int unsigned SCALED_W = 18;
+  localparam int unsigned SQUARE_W = 2 * SCALED_W;
+  localparam int unsigned WIDE_W = XHALF_W + 1;
+  localparam int unsigned HALF_MAG_W = FAR_MAG_W - 1;
+  localparam logic signed [SCALED_W-1:0] SCALED_MAX = SCALED_W'((1 << (SCALED_W - 1)) - 1);
+  localparam logic signed [SCALED_W-1:0] SCALED_MIN = -SCALED_W'((1 << (SCALED_W - 1)) - 1);
+  localparam logic signed [FAR_LAG_W-1:0] LAG_ONE = 1;
+  localparam logic signed [FAR_LAG_W-1:0] LAG_TOP = FAR_LAG_W'(LATE_LAGS - 1);
+  localparam logic signed [FAR_LAG_W-1:0] LAG_ENTRY0 = FAR_LAG_W'(EARLY_MAX);
+
+  typedef struct packed {
+    logic                        far_pair;
+    logic                        last;
+    logic [GROUP_W-1:0]          group;
+    logic [1:0]                  slot_valid;
+    logic signed [FAR_LAG_W-1:0] lag;
+  } square_tag_t;
+
+  // Per job
+  logic        [  ENTRIES-1:0] mask_q;
+  logic        [  ENTRY_W-1:0] first_entry_q;
+  logic signed [FAR_LAG_W-1:0] near_low;
+  logic signed [FAR_LAG_W-1:0] far_low;
+  logic signed [FAR_LAG_W-1:0] boundary_lag;
+
+  // Near sums and shift
+  logic signed [   XACC_W-1:0] store_re_q       [ ENTRIES];
+  logic signed [   XACC_W-1:0] store_im_q       [ ENTRIES];
+  logic        [   XACC_W-1:0] range_q;
+  logic        [ XSHIFT_W-1:0] shift_q;
+  logic                        boundary_valid_q;
+  xhalf_t      [          1:0] boundary_q;
+
+  // Magnitude groups
+  logic                        group_active_q;
+  logic        [  GROUP_W-1:0] group_q;
+  logic        [          4:1] inject_q;
+  logic                        inject;
+  logic                        far_input;
+
+  // Squarers, shared by near groups and far pairs
+  logic                        valid_q1;
+  logic                        valid_q2;
+  logic                        valid_q3;
+  square_tag_t                 tag_q1;
+  square_tag_t                 tag_q2;
+  square_tag_t                 tag_q3;
+  logic signed [ SCALED_W-1:0] scaled_q1        [SQUARERS];
+  logic        [ SQUARE_W-1:0] square_q2        [SQUARERS];
+  logic        [ SQUARE_W-1:0] lane_q3          [   LANES];
+
+  // Near magnitudes and maximum
+  logic        [    MAG_W-1:0] mag_q            [ ENTRIES];
+  logic        [          6:4] max_valid_q;
+  logic        [          6:4] max_last_q;
+  logic        [    MAG_W-1:0] max_q4           [       4];
+  logic        [    MAG_W-1:0] max_q5           [       2];
+  logic        [    MAG_W-1:0] max_q6;
+  logic        [    MAG_W-1:0] c_q;
+  logic                        c_ready_q;
+  logic        [          2:0] near_step_q;
+  logic        [  ENTRIES-1:0] peak_hit_q;
+  logic        [  ENTRIES-1:0] arrival_hit_q;
+  logic        [  ENTRY_W-1:0] peak_entry_q;
+  logic        [  ENTRY_W-1:0] arrival_entry_q;
+  logic                        near_ready_q;
+
+  // Far judgement
+  logic                        far_valid_q4;
+  logic                        far_last_q4;
+  logic                        far_second_q4;
+  logic        [          1:0] far_hit_q4;
+  logic signed [FAR_LAG_W-1:0] far_lag_q4;
+  logic        [FAR_MAG_W-1:0] far_mag_q4       [       2];
+  logic        [FAR_MAG_W-1:0] delay_q;
+  logic                        pending_q;
+  logic                        far_found_q;
+  logic                        far_done_q;
+
+  assign near_low = -FAR_LAG_W'(early);
+  assign far_low = -FAR_LAG_W'(reach);
+  assign boundary_lag = near_low - LAG_ONE;
+
+  // Valid mask from E, cleared state at job start
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mask_q        <= '0;
+      first_entry_q <= '0;
+    end else if (start) begin
+      first_entry_q <= ENTRY_W'(EARLY_MAX) - ENTRY_W'(early);
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        mask_q[entry] <= entry >= int'(EARLY_MAX) - int'(early);
+      end
+    end
+  end
+
+  function automatic logic [XACC_W-1:0] ones(logic signed [XACC_W-1:0] value);
+    return value ^ {XACC_W{value[XACC_W-1]}};
+  endfunction
+
+  function automatic logic [XSHIFT_W-1:0] shift_of(logic [XACC_W-1:0] range_bits);
+    logic [XSHIFT_W-1:0] position;
+    position = '0;
+    for (int bit_index = 0; bit_index < XACC_W; bit_index++) begin
+      if (range_bits[bit_index]) begin
+        position = XSHIFT_W'(bit_index);
+      end
+    end
+    return (position > XSHIFT_W'(NEAR_W - 2)) ? position - XSHIFT_W'(NEAR_W - 2) : '0;
+  endfunction
+
+  // Near store, range and shift, and the boundary lag's halves
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_re_q       <= '{default: '0};
+      store_im_q       <= '{default: '0};
+      range_q          <= '0;
+      shift_q          <= '0;
+      boundary_valid_q <= 1'b0;
+      boundary_q       <= '0;
+    end else if (start) begin
+      range_q          <= '0;
+      shift_q          <= '0;
+      boundary_valid_q <= 1'b0;
+    end else if (valid_q4 && !tag_q4.far_pair) begin
+      logic [XACC_W-1:0] range_bits;
+      range_bits = range_q;
+      for (int slot = 0; slot < 2; slot++) begin
+        logic signed [FAR_LAG_W-1:0] lag;
+        lag = (slot == 0) ? tag_q4.lag : tag_q4.lag - LAG_ONE;
+        if (lag <= LAG_TOP && lag >= near_low) begin
+          store_re_q[ENTRY_W'(lag+LAG_ENTRY0)] <= total_q4[slot].re;
+          store_im_q[ENTRY_W'(lag+LAG_ENTRY0)] <= total_q4[slot].im;
+          range_bits = range_bits | ones(total_q4[slot].re) | ones(total_q4[slot].im);
+        end
+      end
+      range_q <= range_bits;
+      shift_q <= shift_of(range_bits);
+      if (tag_q4.last && far_on && tag_q4.lag - LAG_ONE == boundary_lag) begin
+        boundary_valid_q <= 1'b1;
+        boundary_q       <= half_q4[1];
+      end
+    end
+  end
+
+  // Magnitude groups from the first that holds a valid lag, after the last near pair
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_active_q <= 1'b0;
+      group_q        <= '0;
+      inject_q       <= '0;
+    end else if (start) begin
+      group_active_q <= 1'b0;
+      inject_q       <= '0;
+    end else begin
+      inject_q <= {inject_q[3:1], group_active_q && group_q == '1};
+      if (valid_q4 && !tag_q4.far_pair && tag_q4.last) begin
+        group_active_q <= 1'b1;
+        group_q        <= first_entry_q[ENTRY_W-1-:GROUP_W];
+      end else if (group_active_q) begin
+        group_q <= group_q + 1'b1;
+        if (group_q == '1) begin
+          group_active_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // The boundary lag goes first, in the cycle before the first far pair
+  assign inject = inject_q[4] && boundary_valid_q;
+  assign far_input = inject || (valid_q4 && tag_q4.far_pair);
+
+  // Twice a far half at the near shift, saturated to 18 bits
+  function automatic logic signed [SCALED_W-1:0] scale(logic signed [XHALF_W-1:0] value,
+                                                       logic [XSHIFT_W-1:0] shift);
+    logic signed [WIDE_W-1:0] doubled;
+    doubled = (WIDE_W'(value) <<< 1) >>> shift;
+    if (doubled > WIDE_W'(SCALED_MAX)) begin
+      return SCALED_MAX;
+    end else if (doubled < WIDE_W'(SCALED_MIN)) begin
+      return SCALED_MIN;
+    end else begin
+      return SCALED_W'(doubled);
+    end
+  endfunction
+
+  // Scaling, squares and lane sums
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q1  <= 1'b0;
+      valid_q2  <= 1'b0;
+      valid_q3  <= 1'b0;
+      tag_q1    <= '0;
+      tag_q2    <= '0;
+      tag_q3    <= '0;
+      scaled_q1 <= '{default: '0};
+      square_q2 <= '{default: '0};
+      lane_q3   <= '{default: '0};
+    end else begin
+      valid_q1 <= !start && (group_active_q || far_input);
+      valid_q2 <= !start && valid_q1;
+      valid_q3 <= !start && valid_q2;
+      if (group_active_q) begin
+        tag_q1       <= '0;
+        tag_q1.group <= group_q;
+        tag_q1.last  <= group_q == '1;
+        for (int lane = 0; lane < LANES; lane++) begin
+          logic signed [NEAR_W-1:0] near_re;
+          logic signed [NEAR_W-1:0] near_im;
+          near_re = NEAR_W'(store_re_q[{group_q, 3'(lane)}] >>> shift_q);
+          near_im = NEAR_W'(store_im_q[{group_q, 3'(lane)}] >>> shift_q);
+          scaled_q1[2*lane]   <= SCALED_W'(near_re);
+          scaled_q1[2*lane+1] <= SCALED_W'(near_im);
+        end
+      end else if (far_input) begin
+        tag_q1          <= '0;
+        tag_q1.far_pair <= 1'b1;
+        if (inject) begin
+          tag_q1.lag        <= boundary_lag;
+          tag_q1.slot_valid <= 2'b01;
+          tag_q1.last       <= far_low == boundary_lag;
+          for (int half = 0; half < 2; half++) begin
+            scaled_q1[2*half]   <= scale(boundary_q[half].re, shift_q);
+            scaled_q1[2*half+1] <= scale(boundary_q[half].im, shift_q);
+          end
+        end else begin
+          tag_q1.lag        <= tag_q4.lag;
+          tag_q1.slot_valid <= {tag_q4.lag - LAG_ONE >= far_low, 1'b1};
+          tag_q1.last       <= tag_q4.last;
+          for (int slot = 0; slot < 2; slot++) begin
+            for (int half = 0; half < 2; half++) begin
+              scaled_q1[4*slot+2*half]   <= scale(half_q4[slot][half].re, shift_q);
+              scaled_q1[4*slot+2*half+1] <= scale(half_q4[slot][half].im, shift_q);
+            end
+          end
+        end
+      end
+      if (valid_q1) begin
+        tag_q2 <= tag_q1;
+        for (int index = 0; index < SQUARERS; index++) begin
+          square_q2[index] <= scaled_q1[index] * scaled_q1[index];
+        end
+      end
+      if (valid_q2) begin
+        tag_q3 <= tag_q2;
+        for (int lane = 0; lane < LANES; lane++) begin
+          lane_q3[lane] <= square_q2[2*lane] + square_q2[2*lane+1];
+        end
+      end
+    end
+  end
+
+  // Near magnitudes into their store, and the maximum of the valid ones
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mag_q       <= '{default: '0};
+      max_valid_q <= '0;
+      max_last_q  <= '0;
+      max_q4      <= '{default: '0};
+      max_q5      <= '{default: '0};
+      max_q6      <= '0;
+      c_q         <= '0;
+      c_ready_q   <= 1'b0;
+    end else if (start) begin
+      max_valid_q <= '0;
+      max_last_q  <= '0;
+      c_q         <= '0;
+      c_ready_q   <= 1'b0;
+    end else begin
+      logic [MAG_W-1:0] masked[LANES];
+      for (int lane = 0; lane < LANES; lane++) begin
+        masked[lane] = mask_q[{tag_q3.group, 3'(lane)}] ? MAG_W'(lane_q3[lane]) : '0;
+      end
+      max_valid_q <= {max_valid_q[5:4], valid_q3 && !tag_q3.far_pair};
+      max_last_q  <= {max_last_q[5:4], valid_q3 && !tag_q3.far_pair && tag_q3.last};
+      if (valid_q3 && !tag_q3.far_pair) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          mag_q[{tag_q3.group, 3'(lane)}] <= MAG_W'(lane_q3[lane]);
+        end
+        for (int pair = 0; pair < 4; pair++) begin
+          max_q4[pair] <= (masked[2*pair] > masked[2*pair+1]) ? masked[2*pair] : masked[2*pair+1];
+        end
+      end
+      if (max_valid_q[4]) begin
+        max_q5[0] <= (max_q4[0] > max_q4[1]) ? max_q4[0] : max_q4[1];
+        max_q5[1] <= (max_q4[2] > max_q4[3]) ? max_q4[2] : max_q4[3];
+      end
+      if (max_valid_q[5]) begin
+        max_q6 <= (max_q5[0] > max_q5[1]) ? max_q5[0] : max_q5[1];
+      end
+      if (max_valid_q[6] && max_q6 > c_q) begin
+        c_q <= max_q6;
+      end
+      if (max_last_q[6]) begin
+        c_ready_q <= 1'b1;
+      end
+    end
+  end
+
+  function automatic logic [ENTRY_W-1:0] earliest(logic [ENTRIES-1:0] hits);
+    logic [ENTRY_W-1:0] entry;
+    entry = '0;
+    for (int index = ENTRIES - 1; index >= 0; index--) begin
+      if (hits[index]) begin
+        entry = ENTRY_W'(index);
+      end
+    end
+    return entry;
+  endfunction
+
+  // Peak and first arrival: compare, encode, then read the neighbours
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      near_step_q     <= '0;
+      peak_hit_q      <= '0;
+      arrival_hit_q   <= '0;
+      peak_entry_q    <= '0;
+      arrival_entry_q <= '0;
+      near_ready_q    <= 1'b0;
+      arrival_lag     <= '0;
+      at_edge         <= 1'b0;
+      mag_before      <= '0;
+      mag_at          <= '0;
+      mag_after       <= '0;
+      peak_lag        <= '0;
+      peak_edge       <= 1'b0;
+      peak_before_mag <= '0;
+      peak_at_mag     <= '0;
+      peak_after_mag  <= '0;
+    end else if (start) begin
+      near_step_q  <= '0;
+      near_ready_q <= 1'b0;
+    end else begin
+      near_step_q <= {near_step_q[1:0], max_last_q[6]};
+      if (near_step_q[0]) begin
+        for (int entry = 0; entry < ENTRIES; entry++) begin
+          peak_hit_q[entry]    <= mask_q[entry] && mag_q[entry] >= c_q;
+          arrival_hit_q[entry] <= mask_q[entry] && mag_q[entry] >= (c_q >> arrival_shift);
+        end
+      end
+      if (near_step_q[1]) begin
+        peak_entry_q    <= earliest(peak_hit_q);
+        arrival_entry_q <= earliest(arrival_hit_q);
+      end
+      if (near_step_q[2]) begin
+        near_ready_q    <= 1'b1;
+        arrival_lag     <= LAG_W'(arrival_entry_q) - LAG_W'(EARLY_MAX);
+        at_edge         <= arrival_entry_q == first_entry_q || arrival_entry_q == '1;
+        mag_before      <= (arrival_entry_q == first_entry_q) ? '0 : mag_q[arrival_entry_q-1'b1];
+        mag_at          <= mag_q[arrival_entry_q];
+        mag_after       <= (arrival_entry_q == '1) ? '0 : mag_q[arrival_entry_q+1'b1];
+        peak_lag        <= LAG_W'(peak_entry_q) - LAG_W'(EARLY_MAX);
+        peak_edge       <= peak_entry_q == first_entry_q || peak_entry_q == '1;
+        peak_before_mag <= (peak_entry_q == first_entry_q) ? '0 : mag_q[peak_entry_q-1'b1];
+        peak_at_mag     <= mag_q[peak_entry_q];
+        peak_after_mag  <= (peak_entry_q == '1) ? '0 : mag_q[peak_entry_q+1'b1];
+      end
+    end
+  end
+
+  // Far halves against C / 2, with C > 0
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      far_valid_q4 <= 1'b0;
+      far_last_q4 <= 1'b0;
+      far_second_q4 <= 1'b0;
+      far_hit_q4 <= '0;
+      far_lag_q4 <= '0;
+      far_mag_q4 <= '{default: '0};
+    end else begin
+      far_valid_q4 <= !start && valid_q3 && tag_q3.far_pair;
+      if (valid_q3 && tag_q3.far_pair) begin
+        far_last_q4 <= tag_q3.last;
+        far_second_q4 <= tag_q3.slot_valid[1];
+        far_lag_q4 <= tag_q3.lag;
+        for (int slot = 0; slot < 2; slot++) begin
+          far_mag_q4[slot] <= FAR_MAG_W'(lane_q3[2*slot]) + FAR_MAG_W'(lane_q3[2*slot+1]);
+          far_hit_q4[slot] <= tag_q3.slot_valid[slot] && c_q != '0 &&
+              HALF_MAG_W'(lane_q3[2*slot]) >= HALF_MAG_W'(c_q >> 1) &&
+              HALF_MAG_W'(lane_q3[2*slot+1]) >= HALF_MAG_W'(c_q >> 1);
+        end
+      end
+    end
+  end
+
+  // The last hit seen is the earliest. A hit in the later slot takes the
+  // delay line as its l + 1, and one in the earlier slot waits for the next
+  // pair's later slot as its l - 1.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delay_q     <= '0;
+      pending_q   <= 1'b0;
+      far_found_q <= 1'b0;
+      far_done_q  <= 1'b0;
+      far_lag     <= '0;
+      far_edge    <= 1'b0;
+      far_before  <= '0;
+      far_at      <= '0;
+      far_after   <= '0;
+    end else if (start) begin
+      delay_q     <= '0;
+      pending_q   <= 1'b0;
+      far_found_q <= 1'b0;
+      far_done_q  <= !far_on;
+      far_lag     <= '0;
+      far_edge    <= 1'b0;
+      far_before  <= '0;
+      far_at      <= '0;
+      far_after   <= '0;
+    end else begin
+      if (c_ready_q && c_q == '0) begin
+        far_done_q <= 1'b1;
+      end
+      if (far_valid_q4) begin
+        logic signed [FAR_LAG_W-1:0] earlier;
+        earlier = far_lag_q4 - LAG_ONE;
+        delay_q <= far_second_q4 ? far_mag_q4[1] : far_mag_q4[0];
+        if (far_last_q4) begin
+          far_done_q <= 1'b1;
+        end
+        if (far_hit_q4[1]) begin
+          far_found_q <= 1'b1;
+          far_lag     <= earlier;
+          far_edge    <= earlier == far_low;
+          far_at      <= far_mag_q4[1];
+          far_after   <= far_mag_q4[0];
+          far_before  <= '0;
+          pending_q   <= earlier != far_low;
+        end else if (far_hit_q4[0]) begin
+          far_found_q <= 1'b1;
+          far_lag     <= far_lag_q4;
+          far_edge    <= far_lag_q4 == far_low || far_lag_q4 == boundary_lag;
+          far_at      <= far_mag_q4[0];
+          far_after   <= (far_lag_q4 == boundary_lag) ? '0 : delay_q;
+          far_before  <= far_second_q4 ? far_mag_q4[1] : '0;
+          pending_q   <= !far_second_q4 && far_lag_q4 != far_low;
+        end else if (pending_q) begin
+          far_before <= far_mag_q4[0];
+          pending_q  <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign c_ready  = c_ready_q;
+  assign c_zero   = c_q == '0;
+  assign c_max    = c_q;
+  assign finished = near_ready_q && far_done_q && !pending_q;
+  assign far_found = far_found_q;
+  assign far_hit  = far_valid_q4 && far_hit_q4 != '0;
+
+endmodule
