@@ -127,7 +127,10 @@ module fmg_fine_timing
   logic          [           MANT_W-1:0]                metric_numerator;
   logic          [           MANT_W-1:0]                metric_denominator;
   logic                                                 xcorr_start;
+  // Watched by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                                                 xcorr_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                 xcorr_done;
   logic signed   [            LAG_W-1:0]                xcorr_lag;
   logic                                                 xcorr_edge;
@@ -327,7 +330,11 @@ module fmg_fine_timing
 
   // The metric and the cross-correlation never read at the same time
   assign clean_read = metric_clean_read | xcorr_clean_read;
-  assign clean_word = xcorr_busy ? xcorr_clean_word : metric_clean_word;
+  always_comb begin
+    for (int port = 0; port < 2; port++) begin
+      clean_word[port] = xcorr_clean_read[port] ? xcorr_clean_word[port] : metric_clean_word[port];
+    end
+  end
 
   fmg_ft_metric u_metric (
       .clk             (clk),

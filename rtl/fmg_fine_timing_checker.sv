@@ -34,7 +34,10 @@ module fmg_fine_timing_checker
     input logic                     far_owns,
     input logic                     far_response,
     input logic                     far_waiting,
-    input logic                     snapshot_request
+    input logic                     snapshot_request,
+    input logic      [         1:0] metric_read,
+    input logic      [         1:0] xcorr_read,
+    input logic                     xcorr_busy
 );
 
   // Jobs taken and not yet decided, oldest first
@@ -152,6 +155,12 @@ module fmg_fine_timing_checker
   assert property (@(posedge clk) disable iff (!rst_n) far_response |-> far_waiting)
   else $error("fine timing: far start response outside the history wait");
 
+  // The metric and the cross-correlation share the clean copy's read ports
+  a_one_reader :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      metric_read != '0 |-> xcorr_read == '0 && !xcorr_busy)
+  else $error("fine timing: metric and cross-correlation read together");
+
   a_busy_with_work :
   assert property (@(posedge clk) disable iff (!rst_n) flight_count_q != '0 |-> ft_regs_busy)
   else $error("fine timing: idle with a job in flight");
@@ -186,5 +195,8 @@ bind fmg_fine_timing fmg_fine_timing_checker u_checker (
     .far_owns             (far_owns),
     .far_response         (far_response),
     .far_waiting          (search_state_q == SEARCH_HISTORY),
-    .snapshot_request     (snapshot_req.valid)
+    .snapshot_request     (snapshot_req.valid),
+    .metric_read          (metric_clean_read),
+    .xcorr_read           (xcorr_clean_read),
+    .xcorr_busy           (xcorr_busy)
 );

@@ -61,8 +61,7 @@ module fmg_ft_xcorr
     XCORR_NEAR,
     XCORR_STALL,
     XCORR_FAR,
-    XCORR_FINISH,
-    XCORR_DONE
+    XCORR_FINISH
   } xcorr_state_e;
 
   xcorr_state_e                      state_q;
@@ -100,6 +99,8 @@ module fmg_ft_xcorr
   /* verilator lint_off UNUSEDSIGNAL */
   logic         [    MAG_W-1:0]      c_max;
   logic                              far_hit;
+  logic                              far_judged;
+  logic         [ NUM_LAGS-1:0]      near_mask;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign near_low = -FAR_LAG_W'(early);
@@ -146,13 +147,13 @@ module fmg_ft_xcorr
         XCORR_IDLE: begin
           if (start) begin
             state_q      <= XCORR_LOAD;
-            step_q       <= '0;
-            load_word_q  <= WORD_W'(first_pos >> 2) - 1'b1;
+            step_q       <= STEP_W'(1);
+            load_word_q  <= WORD_W'(first_pos >> 2) + 1'b1;
             scan_word_q  <= WORD_W'(first_pos >> 2) - WORD_W'(2);
             lag_q        <= LAG_BASE + FAR_LAG_W'(align) + LAG_ONE;
             even_q       <= 1'b1;
             far_on_q     <= reach > 8'(early);
-            stall_last_q <= POST_W'(GROUPS + 4) - POST_W'((EARLY_MAX - 32'(early)) >> 3);
+            stall_last_q <= POST_W'(GROUPS + 1) - POST_W'((EARLY_MAX - 32'(early)) >> 3);
           end
         end
         XCORR_LOAD: begin
@@ -166,6 +167,10 @@ module fmg_ft_xcorr
           if (last_near) begin
             state_q <= far_follows ? XCORR_STALL : XCORR_FINISH;
             post_q  <= POST_W'(1);
+            // The boundary lag -E - 1 takes the slot before the first far pair
+            if (lag_q == near_low) begin
+              stall_last_q <= stall_last_q + 1'b1;
+            end
           end
         end
         XCORR_STALL: begin
@@ -181,20 +186,24 @@ module fmg_ft_xcorr
         end
         XCORR_FINISH: begin
           if (finished) begin
-            state_q <= XCORR_DONE;
+            state_q <= XCORR_IDLE;
           end
         end
-        XCORR_DONE: state_q <= XCORR_IDLE;
         default: state_q <= XCORR_IDLE;
       endcase
     end
   end
 
-  // Buffer reads: two words a cycle while loading, then one every other pair
+  // Buffer reads: two words a cycle while loading, from the start cycle on,
+  // then one every other pair
   always_comb begin
     clean_read = '0;
     clean_word = '0;
-    if (state_q == XCORR_LOAD && step_q < STEP_W'(XLOAD_WORDS)) begin
+    if (state_q == XCORR_IDLE && start) begin
+      clean_read    = 2'b11;
+      clean_word[0] = WORD_W'(first_pos >> 2) - 1'b1;
+      clean_word[1] = WORD_W'(first_pos >> 2);
+    end else if (state_q == XCORR_LOAD && step_q < STEP_W'(XLOAD_WORDS)) begin
       clean_read    = 2'b11;
       clean_word[0] = load_word_q;
       clean_word[1] = load_word_q + 1'b1;
@@ -210,8 +219,8 @@ module fmg_ft_xcorr
       first_read_q1 <= 1'b0;
       scan_read_q1  <= 1'b0;
     end else begin
-      load_read_q1  <= state_q == XCORR_LOAD && step_q < STEP_W'(XLOAD_WORDS);
-      first_read_q1 <= state_q == XCORR_LOAD && step_q == '0;
+      load_read_q1  <= clean_read == 2'b11;
+      first_read_q1 <= state_q == XCORR_IDLE && start;
       scan_read_q1  <= issue && even_q;
     end
   end
@@ -247,6 +256,8 @@ module fmg_ft_xcorr
       .total_q4       (tree_total_q4),
       .half_q4        (tree_half_q4),
       .c_ready        (c_ready),
+      .far_judged     (far_judged),
+      .near_mask      (near_mask),
       .c_zero         (c_zero),
       .finished       (finished),
       .c_max          (c_max),
@@ -270,6 +281,6 @@ module fmg_ft_xcorr
   );
 
   assign busy = state_q != XCORR_IDLE;
-  assign done = state_q == XCORR_DONE;
+  assign done = state_q == XCORR_FINISH && finished;
 
 endmodule

@@ -23,10 +23,12 @@ module fmg_ft_xcorr_search
     input xsum_t  [1:0]      total_q4,
     input xhalf_t [1:0][1:0] half_q4,
 
-    output logic             c_ready,
-    output logic             c_zero,
-    output logic             finished,
-    output logic [MAG_W-1:0] c_max,
+    output logic                c_ready,
+    output logic                far_judged,
+    output logic [NUM_LAGS-1:0] near_mask,
+    output logic                c_zero,
+    output logic                finished,
+    output logic [   MAG_W-1:0] c_max,
 
     output logic signed [LAG_W-1:0] arrival_lag,
     output logic                    at_edge,
@@ -91,7 +93,7 @@ module fmg_ft_xcorr_search
   // Magnitude groups
   logic                        group_active_q;
   logic        [  GROUP_W-1:0] group_q;
-  logic        [          4:1] inject_q;
+  logic        [          2:1] inject_q;
   logic                        inject;
   logic                        far_input;
 
@@ -108,11 +110,9 @@ module fmg_ft_xcorr_search
 
   // Near magnitudes and maximum
   logic        [    MAG_W-1:0] mag_q            [ ENTRIES];
-  logic        [          6:4] max_valid_q;
-  logic        [          6:4] max_last_q;
-  logic        [    MAG_W-1:0] max_q4           [       4];
-  logic        [    MAG_W-1:0] max_q5           [       2];
-  logic        [    MAG_W-1:0] max_q6;
+  logic                        max_valid_q;
+  logic                        max_last_q;
+  logic        [    MAG_W-1:0] max_q            [       2];
   logic        [    MAG_W-1:0] c_q;
   logic                        c_ready_q;
   logic        [          2:0] near_step_q;
@@ -123,12 +123,9 @@ module fmg_ft_xcorr_search
   logic                        near_ready_q;
 
   // Far judgement
-  logic                        far_valid_q4;
-  logic                        far_last_q4;
-  logic                        far_second_q4;
-  logic        [          1:0] far_hit_q4;
-  logic signed [FAR_LAG_W-1:0] far_lag_q4;
-  logic        [FAR_MAG_W-1:0] far_mag_q4       [       2];
+  logic                        far_valid;
+  logic        [          1:0] far_slot_hit;
+  logic        [FAR_MAG_W-1:0] far_mag          [       2];
   logic        [FAR_MAG_W-1:0] delay_q;
   logic                        pending_q;
   logic                        far_found_q;
@@ -210,7 +207,7 @@ module fmg_ft_xcorr_search
       group_active_q <= 1'b0;
       inject_q       <= '0;
     end else begin
-      inject_q <= {inject_q[3:1], group_active_q && group_q == '1};
+      inject_q <= {inject_q[1], group_active_q && group_q == '1};
       if (valid_q4 && !tag_q4.far_pair && tag_q4.last) begin
         group_active_q <= 1'b1;
         group_q        <= first_entry_q[ENTRY_W-1-:GROUP_W];
@@ -224,7 +221,7 @@ module fmg_ft_xcorr_search
   end
 
   // The boundary lag goes first, in the cycle before the first far pair
-  assign inject = inject_q[4] && boundary_valid_q;
+  assign inject = inject_q[2] && boundary_valid_q;
   assign far_input = inject || (valid_q4 && tag_q4.far_pair);
 
   // Twice a far half at the near shift, saturated to 18 bits
@@ -307,48 +304,59 @@ module fmg_ft_xcorr_search
     end
   end
 
+  // Largest of several, by parallel compares so that a stage holds one level
+  function automatic logic [MAG_W-1:0] largest(logic [MAG_W-1:0] values[4], int count);
+    logic [MAG_W-1:0] result;
+    result = '0;
+    for (int index = 0; index < count; index++) begin
+      logic top;
+      top = 1'b1;
+      for (int other = 0; other < count; other++) begin
+        if (other != index && values[other] > values[index]) begin
+          top = 1'b0;
+        end
+      end
+      if (top) begin
+        result = values[index];
+      end
+    end
+    return result;
+  endfunction
+
   // Near magnitudes into their store, and the maximum of the valid ones
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mag_q       <= '{default: '0};
-      max_valid_q <= '0;
-      max_last_q  <= '0;
-      max_q4      <= '{default: '0};
-      max_q5      <= '{default: '0};
-      max_q6      <= '0;
+      max_valid_q <= 1'b0;
+      max_last_q  <= 1'b0;
+      max_q       <= '{default: '0};
       c_q         <= '0;
       c_ready_q   <= 1'b0;
     end else if (start) begin
-      max_valid_q <= '0;
-      max_last_q  <= '0;
+      max_valid_q <= 1'b0;
+      max_last_q  <= 1'b0;
       c_q         <= '0;
       c_ready_q   <= 1'b0;
     end else begin
       logic [MAG_W-1:0] masked[LANES];
+      logic [MAG_W-1:0] running[4];
       for (int lane = 0; lane < LANES; lane++) begin
         masked[lane] = mask_q[{tag_q3.group, 3'(lane)}] ? MAG_W'(lane_q3[lane]) : '0;
       end
-      max_valid_q <= {max_valid_q[5:4], valid_q3 && !tag_q3.far_pair};
-      max_last_q  <= {max_last_q[5:4], valid_q3 && !tag_q3.far_pair && tag_q3.last};
+      max_valid_q <= valid_q3 && !tag_q3.far_pair;
+      max_last_q  <= valid_q3 && !tag_q3.far_pair && tag_q3.last;
       if (valid_q3 && !tag_q3.far_pair) begin
         for (int lane = 0; lane < LANES; lane++) begin
           mag_q[{tag_q3.group, 3'(lane)}] <= MAG_W'(lane_q3[lane]);
         end
-        for (int pair = 0; pair < 4; pair++) begin
-          max_q4[pair] <= (masked[2*pair] > masked[2*pair+1]) ? masked[2*pair] : masked[2*pair+1];
-        end
+        max_q[0] <= largest('{masked[0], masked[1], masked[2], masked[3]}, 4);
+        max_q[1] <= largest('{masked[4], masked[5], masked[6], masked[7]}, 4);
       end
-      if (max_valid_q[4]) begin
-        max_q5[0] <= (max_q4[0] > max_q4[1]) ? max_q4[0] : max_q4[1];
-        max_q5[1] <= (max_q4[2] > max_q4[3]) ? max_q4[2] : max_q4[3];
+      running = '{c_q, max_q[0], max_q[1], '0};
+      if (max_valid_q) begin
+        c_q <= largest(running, 3);
       end
-      if (max_valid_q[5]) begin
-        max_q6 <= (max_q5[0] > max_q5[1]) ? max_q5[0] : max_q5[1];
-      end
-      if (max_valid_q[6] && max_q6 > c_q) begin
-        c_q <= max_q6;
-      end
-      if (max_last_q[6]) begin
+      if (max_last_q) begin
         c_ready_q <= 1'b1;
       end
     end
@@ -388,7 +396,7 @@ module fmg_ft_xcorr_search
       near_step_q  <= '0;
       near_ready_q <= 1'b0;
     end else begin
-      near_step_q <= {near_step_q[1:0], max_last_q[6]};
+      near_step_q <= {near_step_q[1:0], max_last_q};
       if (near_step_q[0]) begin
         for (int entry = 0; entry < ENTRIES; entry++) begin
           peak_hit_q[entry]    <= mask_q[entry] && mag_q[entry] >= c_q;
@@ -416,27 +424,13 @@ module fmg_ft_xcorr_search
   end
 
   // Far halves against C / 2, with C > 0
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      far_valid_q4 <= 1'b0;
-      far_last_q4 <= 1'b0;
-      far_second_q4 <= 1'b0;
-      far_hit_q4 <= '0;
-      far_lag_q4 <= '0;
-      far_mag_q4 <= '{default: '0};
-    end else begin
-      far_valid_q4 <= !start && valid_q3 && tag_q3.far_pair;
-      if (valid_q3 && tag_q3.far_pair) begin
-        far_last_q4 <= tag_q3.last;
-        far_second_q4 <= tag_q3.slot_valid[1];
-        far_lag_q4 <= tag_q3.lag;
-        for (int slot = 0; slot < 2; slot++) begin
-          far_mag_q4[slot] <= FAR_MAG_W'(lane_q3[2*slot]) + FAR_MAG_W'(lane_q3[2*slot+1]);
-          far_hit_q4[slot] <= tag_q3.slot_valid[slot] && c_q != '0 &&
-              HALF_MAG_W'(lane_q3[2*slot]) >= HALF_MAG_W'(c_q >> 1) &&
-              HALF_MAG_W'(lane_q3[2*slot+1]) >= HALF_MAG_W'(c_q >> 1);
-        end
-      end
+  always_comb begin
+    far_valid = valid_q3 && tag_q3.far_pair;
+    for (int slot = 0; slot < 2; slot++) begin
+      far_mag[slot] = FAR_MAG_W'(lane_q3[2*slot]) + FAR_MAG_W'(lane_q3[2*slot+1]);
+      far_slot_hit[slot] = far_valid && tag_q3.slot_valid[slot] && c_q != '0 &&
+          HALF_MAG_W'(lane_q3[2*slot]) >= HALF_MAG_W'(c_q >> 1) &&
+          HALF_MAG_W'(lane_q3[2*slot+1]) >= HALF_MAG_W'(c_q >> 1);
     end
   end
 
@@ -468,31 +462,31 @@ module fmg_ft_xcorr_search
       if (c_ready_q && c_q == '0) begin
         far_done_q <= 1'b1;
       end
-      if (far_valid_q4) begin
+      if (far_valid) begin
         logic signed [FAR_LAG_W-1:0] earlier;
-        earlier = far_lag_q4 - LAG_ONE;
-        delay_q <= far_second_q4 ? far_mag_q4[1] : far_mag_q4[0];
-        if (far_last_q4) begin
+        earlier = tag_q3.lag - LAG_ONE;
+        delay_q <= tag_q3.slot_valid[1] ? far_mag[1] : far_mag[0];
+        if (tag_q3.last) begin
           far_done_q <= 1'b1;
         end
-        if (far_hit_q4[1]) begin
+        if (far_slot_hit[1]) begin
           far_found_q <= 1'b1;
           far_lag     <= earlier;
           far_edge    <= earlier == far_low;
-          far_at      <= far_mag_q4[1];
-          far_after   <= far_mag_q4[0];
+          far_at      <= far_mag[1];
+          far_after   <= far_mag[0];
           far_before  <= '0;
           pending_q   <= earlier != far_low;
-        end else if (far_hit_q4[0]) begin
+        end else if (far_slot_hit[0]) begin
           far_found_q <= 1'b1;
-          far_lag     <= far_lag_q4;
-          far_edge    <= far_lag_q4 == far_low || far_lag_q4 == boundary_lag;
-          far_at      <= far_mag_q4[0];
-          far_after   <= (far_lag_q4 == boundary_lag) ? '0 : delay_q;
-          far_before  <= far_second_q4 ? far_mag_q4[1] : '0;
-          pending_q   <= !far_second_q4 && far_lag_q4 != far_low;
+          far_lag     <= tag_q3.lag;
+          far_edge    <= tag_q3.lag == far_low || tag_q3.lag == boundary_lag;
+          far_at      <= far_mag[0];
+          far_after   <= (tag_q3.lag == boundary_lag) ? '0 : delay_q;
+          far_before  <= tag_q3.slot_valid[1] ? far_mag[1] : '0;
+          pending_q   <= !tag_q3.slot_valid[1] && tag_q3.lag != far_low;
         end else if (pending_q) begin
-          far_before <= far_mag_q4[0];
+          far_before <= far_mag[0];
           pending_q  <= 1'b0;
         end
       end
@@ -500,10 +494,12 @@ module fmg_ft_xcorr_search
   end
 
   assign c_ready  = c_ready_q;
+  assign far_judged = far_valid;
+  assign near_mask = mask_q;
   assign c_zero   = c_q == '0;
   assign c_max    = c_q;
   assign finished = near_ready_q && far_done_q && !pending_q;
   assign far_found = far_found_q;
-  assign far_hit  = far_valid_q4 && far_hit_q4 != '0;
+  assign far_hit   = far_slot_hit != '0;
 
 endmodule

@@ -5,6 +5,7 @@ rtl/fmg_fft_checker.sv
 rtl/fmg_fft_reorder_checker.sv
 rtl/fmg_fine_timing_checker.sv
 rtl/fmg_ft_snapshot_checker.sv
+rtl/fmg_ft_xcorr_checker.sv
 rtl/fmg_history_checker.sv
 rtl/fmg_history_read_checker.sv
 rtl/fmg_ingress_checker.sv

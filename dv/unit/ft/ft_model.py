@@ -462,7 +462,11 @@ FAR_CASES = (
 )
 
 
-def build_far_cases(seed, worst=False):
+# Early reaches of the two sweep sets, odd values included, 32 jobs each
+SWEEP_EARLY = (range(0, 32), range(17, 49))
+
+
+def build_far_cases(seed, worst=False, sweep=None):
     rng = np.random.default_rng(seed)
     section_a, section_b = preamble(rng)
     ref = quantize(section_b * 0.5)
@@ -472,6 +476,12 @@ def build_far_cases(seed, worst=False):
         # Largest settings, first path just past the early reach: the far hit
         # comes in the last groups and every job reads its start from the history
         cases = [(0, int(lead), 38, 48, 224, 32, "far", 2) for lead in rng.integers(62, 72, 32)]
+    elif sweep is not None:
+        # Every early reach at the largest other settings, with a first path
+        # 12 to 20 samples past it, so every pairing of lags and every far
+        # boundary is met and most jobs read their far start
+        cases = [(0, early + int(rng.integers(12, 21)), 38, early, 224, 32, "far", 2)
+                 for early in SWEEP_EARLY[sweep]]
     for number, (cp_sel, lead, step, early, reach, search, kind, lost_rule) in enumerate(cases):
         cp = CP_LENGTH[cp_sel]
         level = float(rng.uniform(0.15, 0.35))
@@ -621,13 +631,15 @@ def main():
                         help="jobs served before any reference is built")
     parser.add_argument("--far", action="store_true",
                         help="first paths ahead of a stronger echo, replicas and edges")
+    parser.add_argument("--sweep", type=int, choices=range(len(SWEEP_EARLY)),
+                        help="early reach sweep set at the largest other settings")
     parser.add_argument("--fresh", action="store_true",
                         help="streams whose first sample since reset falls near the preamble")
     args = parser.parse_args()
     if args.fresh:
         jobs, streams, expected, ref = build_fresh_cases(args.seed)
-    elif args.far:
-        jobs, streams, expected, ref = build_far_cases(args.seed, args.worst)
+    elif args.far or args.sweep is not None:
+        jobs, streams, expected, ref = build_far_cases(args.seed, args.worst, args.sweep)
     else:
         jobs, streams, expected, ref = build_cases(args.seed, args.worst, not args.no_reference)
     write_cases(args.out, jobs, streams, expected, ref)

@@ -11,7 +11,7 @@ verilator --binary --timing --assert -Wno-fatal -Wno-UNUSEDPARAM -j 2 \
   rtl/fmg_pkg.sv rtl/fmg_ft_pkg.sv rtl/fmg_ram_1r1w.sv rtl/fmg_sine_rom.sv rtl/fmg_nco_lane.sv \
   rtl/fmg_ft_queue.sv rtl/fmg_ft_ref.sv rtl/fmg_ft_snapshot.sv rtl/fmg_ft_buffer.sv \
   rtl/fmg_ft_metric.sv rtl/fmg_ft_xcorr_tree.sv rtl/fmg_ft_xcorr_search.sv rtl/fmg_ft_xcorr.sv rtl/fmg_ft_decide.sv rtl/fmg_fine_timing.sv \
-  rtl/fmg_fine_timing_checker.sv rtl/fmg_ft_snapshot_checker.sv rtl/fmg_nco_lane_checker.sv \
+  rtl/fmg_fine_timing_checker.sv rtl/fmg_ft_xcorr_checker.sv rtl/fmg_ft_snapshot_checker.sv rtl/fmg_nco_lane_checker.sv \
   formal/ft_stale/fmg_ft_stale_formal.sv dv/unit/ft/tb_fmg_fine_timing.sv > "$BUILD/build.log" 2>&1 || { cat "$BUILD/build.log"; exit 1; }
 
 verilator --binary --timing --assert -Wno-fatal -Wno-UNUSEDPARAM -j 2 \
@@ -53,6 +53,8 @@ run_case ft_no_reference "--seed 5 --no-reference" "+no_reference"
 run_case ft_far_paths "--far --seed 20261220" ""
 run_case ft_far_paths_3 "--far --seed 3" ""
 run_case ft_far_worst_throughput "--far --worst" ""
+run_case ft_early_sweep_0_31 "--sweep 0" ""
+run_case ft_early_sweep_17_48 "--sweep 1" ""
 run_case ft_fresh_streams "--fresh" ""
 run_case ft_stale_both "--seed 20261220" "+stale_both"
 exit $status

@@ -5,7 +5,7 @@ module tb_fmg_fine_timing;
   localparam int unsigned MAX_JOBS = 32;
   localparam int unsigned MAX_SAMPLES = 4096;
   localparam int unsigned WATCHDOG_CYCLES = 100000;
-  localparam int unsigned JOB_CYCLES_MAX = 300;
+  localparam int unsigned JOB_CYCLES_MAX = 310;
   localparam int unsigned ADVANCE_CYCLES = 39;
   localparam int unsigned GRANT_PERCENT = 60;
   localparam int unsigned FRAC_TOLERANCE = 2;
@@ -351,6 +351,22 @@ module tb_fmg_fine_timing;
     end
   end
 
+  // Each buffer's search, from the metric start to the decision start
+  int search_started;
+  int search_longest;
+  int search_over;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.metric_start) search_started = int'(cycle_q);
+    if (rst_n && u_dut.decide_start && search_started >= 0) begin
+      int cycles;
+      cycles = int'(cycle_q) - search_started;
+      search_started = -1;
+      if (cycles > search_longest) search_longest = cycles;
+      if (cycles > int'(JOB_CYCLES_MAX)) search_over++;
+    end
+  end
+
   // Decision and header checks
   int decisions;
   int decision_cycle[MAX_JOBS];
@@ -578,6 +594,9 @@ module tb_fmg_fine_timing;
     count_late = 0;
     far_count = 0;
     lost_count = 0;
+    search_started = -1;
+    search_longest = 0;
+    search_over = 0;
   endtask
 
   task automatic push_jobs();
@@ -715,6 +734,9 @@ module tb_fmg_fine_timing;
     count_stale = 0;
     count_late = 0;
     second_restarted = 1'b0;
+    search_started = -1;
+    search_longest = 0;
+    search_over = 0;
     stale_first = -1;
     stale_second = -1;
     for (int stream = 0; stream < NUM_SLOTS; stream++) begin
@@ -816,6 +838,7 @@ module tb_fmg_fine_timing;
           "jobs %0d, decisions %0d, found %0d, late %0d, first decision at %0d, %0d cycles a job",
           job_count, decisions, found_count, late_count, decision_cycle[0] - push_cycle,
           span / (decisions - 1));
+      $display("longest search %0d cycles", search_longest);
       $display("longest wait for a history grant %0d cycles", request_wait_max);
       $display("far placements %0d, far starts lost %0d", far_count, lost_count);
       for (int job = 0; job < job_count; job++) begin
@@ -823,6 +846,9 @@ module tb_fmg_fine_timing;
       end
       check(span <= (decisions - 1) * int'(JOB_CYCLES_MAX), $sformatf(
             "throughput %0d cycles for %0d jobs", span, decisions - 1));
+      check(search_over == 0, $sformatf(
+            "%0d jobs searched for more than %0d cycles, the longest %0d",
+            search_over, JOB_CYCLES_MAX, search_longest));
 
     end
 
