@@ -234,8 +234,8 @@ gates-macros: gates-test-line
 # their unit too.
 AREA_UNITS ?= fmg_ingress fmg_stream_sched fmg_history fmg_correlator fmg_cfo \
   fmg_fine_timing fmg_win_reader fmg_fft fmg_chan_est fmg_out_buf fmg_regs fmg_ref_ram
-AREA_PARTS ?= fmg_ft_metric fmg_ft_xcorr fmg_ft_far fmg_ft_snapshot fmg_ft_decide \
-  fmg_nco_lane fmg_correlator_norm fmg_cordic fmg_chan_ls fmg_chan_pilot \
+AREA_PARTS ?= fmg_ft_metric fmg_ft_xcorr fmg_ft_xcorr_tree fmg_ft_xcorr_search fmg_ft_snapshot \
+  fmg_ft_decide fmg_nco_lane fmg_correlator_norm fmg_cordic fmg_chan_ls fmg_chan_pilot \
   fmg_chan_inverse fmg_equalizer fmg_regs_counters
 AREA_BUILD := $(abspath $(BUILD))/area
 AREA_JOBS ?= 4
