@@ -127,36 +127,82 @@ job's search. Each buffer holds the clean samples, the samples with the
 pseudo-path added, and the time and arrival bits.
 
 The metric builds its first sums four terms a cycle and then slides one
-position a cycle, comparing peaks by 18-bit mantissas. The near
-cross-correlation accumulates its 68 lag registers at once, two taps a
-cycle, from the first read port of the clean copy. Its window keeps each
-sample as the sum and the difference of its components, so a sign tap only
-selects and negates, and the pair sums are registered before the
-accumulators, so every stage holds one add. A scan then finds the near
-arrival and the near peak ``l_pk``. The fraction and the metric level
-are found by bit-serial compares, so no divider is needed.
+position a cycle, comparing peaks by 18-bit mantissas. The fraction and the
+metric level are found by bit-serial compares, so no divider is needed.
 
-The far scan (``fmg_ft_far``) starts in the same cycle as the near one and
-reads the clean copy's second port, which the metric has released by then.
-It has 232 lag registers for the 224 far lags (the spare ones absorb the
-word alignment), each with two accumulators, one per 64-tap half. The
-window holds 304 samples, so the second half of lag ``j`` simply reads
-window entry ``j + 64``. Both halves take two taps a cycle, which needs 76
-words of prefill and 32 steps, about 110 cycles, with the same one-add
-stages as the near scan. A half adds 32 pair sums of at most ``2^17`` each,
-so its accumulators are 24 bits, one less than the near scan's 128 taps
-need.
+Cross-correlation
+~~~~~~~~~~~~~~~~~
 
-The magnitudes use the near scan's shift, with each half doubled so that
-``|2 cf|^2`` compares directly against ``C``, and a scaled component of 18
-bits, so a far path up to eight times the power of ``C`` does not
-saturate. Once ``C`` is known, eight lags a cycle (32 multipliers) are
-squared from the earliest group on, and the first lag whose two halves both
-reach ``C / 2`` ends the scan. The group before and, when needed, the one
-after give the parabola's neighbours. We chose registers over passes
-because a second pass of the near scan's registers would cost about 110
-cycles a job, which neither the decision latency nor the history retention
-can absorb.
+The cross-correlation (``fmg_ft_xcorr``) computes the near lags ``-E`` to
+15 and the far lags ``-R`` to ``-E-1`` with one pair of adder trees, two
+whole lags a cycle, latest lag first. It starts in the cycle the metric
+finishes and loads 33 words (132 samples) into its window from both read
+ports of the clean copy in 17 cycles. The window keeps each sample as the
+sum and the difference of its components, so a sign tap only selects and
+inverts. Tree A adds the 128 taps over window positions 1 to 128 and tree B
+over positions 0 to 127, so one cycle gives lag ``l`` and lag ``l - 1``.
+The window then slides back two samples, and a word from the first read
+port enters every other pair through a staging register, which also keeps
+the sum and difference adds away from the trees.
+
+A negated tap enters its tree inverted, and the count of inverted taps is
+added back after the sixth level, kept apart for each 64-tap half and
+component. The two halves of every lag, which the far rule needs, and their
+sum are then exact. The trees are registered every two levels (four
+stages), so a stage holds two adds of at most 23 bits. The window is loaded
+from the word that holds the earlier lag of the first pair, so the first
+pair is lags 15 and 14 only when lag 14 starts a word. Otherwise it starts
+one to three lags higher and the lags above 15 are dropped. For example,
+when lag 14 starts on lane 2 of a word, the first pair is lags 17 and 16,
+and both are dropped.
+
+Near sums go into a 64-entry store by lag as they leave the trees, and
+their one's-complement magnitudes are ORed into the range that sets the
+shared shift. After the last near pair the trees hold. Sixteen squarers of
+18 bits then give the near magnitudes eight lags a cycle, from the first
+group of eight that holds a valid lag (two groups at ``E = 0``, eight at
+``E = 48``). The running maximum takes a group's two four-lag maxima and
+``C`` in one stage of parallel compares, so ``C`` is known five cycles
+after the last group. The valid stored magnitudes are then compared with
+``C`` and with ``C >> ARRIVAL_SHIFT`` all at once, a priority encoder picks
+the earliest lag of each, and the neighbours are read from the store, three
+cycles in all. A valid mask made from ``E`` at the job start keeps every
+entry outside ``-E`` to 15 (an earlier job's, of any stream) out of the
+range, the maximum, the compares and the neighbours.
+
+The trees resume on the far pairs ``2 + G`` cycles after the last near pair
+was issued (``G`` the near groups), so that their squares follow the last
+near squares and their first compare finds ``C`` in place. When the last
+near pair holds ``-E-1`` in its second slot, that lag's halves wait in a
+one-lag register and go through the squarers in the cycle before the first
+far pair, which costs one more cycle. Each far half is doubled, shifted by
+the near shift and saturated to 18 bits, and eight squarers give the two
+half magnitudes of both lags of a pair. A lag is a hit when ``C > 0`` and
+both halves reach ``C >> 1``. Because lags come latest first, the last hit
+is the earliest far arrival, and each hit simply overwrites the far result:
+the lag, its magnitude, the magnitude at ``l + 1`` (the pair's other lag, a
+one-lag delay line, or zero at ``-E-1``) and the magnitude at ``l - 1``
+(the pair's other lag or the next pair's first, zero at ``-R``). When hits
+meet in one pair or in consecutive pairs, the later one in scan order takes
+every field. When the last far pair's second lag lies beyond ``-R`` it is
+masked. The result, the hit flag and the delay line are cleared at the job
+start. With the far scan off (``R <= E``) the unit stops after the near
+part, and when ``C = 0`` it stops issuing far pairs as soon as ``C`` is
+known.
+
+At the largest settings (``S = 32``, ``E = 48``, ``R = 224``, 1/4 prefix)
+a job takes 154 to 157 cycles from the start to the results, depending on
+the alignment of lag 14.
+
+======================================== =========
+Step                                     Cycles
+======================================== =========
+window load, from the start cycle        18
+near pairs, from lag 15 to 18 down       32 to 34
+trees held after the last near pair      10 or 11
+far pairs, lags ``-E-1`` to ``-R``       88
+trees, squares and far result            8
+======================================== =========
 
 A far placement needs the input time of sample ``F``, which lies before the
 span. The engine reads the one history column that holds ``F`` through the
@@ -192,13 +238,13 @@ set by 32 queued jobs at the largest settings (``S = 32``, ``E = 48``,
 =============================================== ================================
 Item                                            Budget
 =============================================== ================================
-cycles a job                                    at most 300 (metric about 130,
-                                                near and far scans side by side
-                                                about 140, the far read and the
-                                                hand-over about 20)
+cycles a job                                    at most 310 (metric about 130,
+                                                cross-correlation about 158,
+                                                the far read and the hand-over
+                                                about 20)
 job buffers                                     two, unchanged
-far lag registers                               232, two halves of two 24-bit
-                                                components each
+cross-correlation storage                       a 132-sample window, 64 near
+                                                sums and 64 near magnitudes
 oldest sample a snapshot needs, at posting      ``2 S + E + 527 + 2 CP`` = 767
                                                 samples old
 oldest far sample ``F``, at posting             ``2 S + 527 + 2 CP + R`` = 943
@@ -206,21 +252,23 @@ oldest far sample ``F``, at posting             ``2 S + 527 + 2 CP + R`` = 943
 =============================================== ================================
 
 History retention is counted from the posting sample. The 32nd job's
-snapshot starts at most 96 + 210 + 30 x 300 = 9,306 cycles after it, which
-is 241 samples at 11 Msps (38.64 cycles a sample). Its oldest sample is then
-767 + 241 = 1,008 samples old, 16 inside the 1,024 kept. That sample is the
+snapshot starts at most 96 + 210 + 30 x 310 = 9,606 cycles after it, which
+is 249 samples at 11 Msps (38.64 cycles a sample). Its oldest sample is then
+767 + 249 = 1,016 samples old, 8 inside the 1,024 kept. That sample is the
 earliest near frame start ``F`` (``d_pk = d^ - S`` and ``l_fa = -E``). The
 near ``F`` has to be read during the snapshot, so the span must keep the
 ``E`` samples ahead of the metric's own earliest sample, and the margin
-grows only with a faster job: at the 286 cycles a job measured at the
-largest settings it is 27 samples.
+grows only with a faster job: at the MEAS_WORST cycles a job measured at the
+largest settings it is MEAS_MARGIN samples.
 
 The far ``F`` is read at the end of the job's search, so it stays in the
 history while ``943 - (R - |l_far|) + w <= 1,023`` with ``w`` the job's wait
 in samples. At 11 Msps and a 1/4 prefix a far path at 220 samples is timed
-for the first 9 of 32 aligned jobs, and at 8 Msps (53.125 cycles a
-sample) a far path at 160 samples for the first 24. At 1/8 prefix the 64
-samples fewer raise these to 18 and 32. A single stream, or streams that
+for the first MEAS_11 of 32 aligned jobs, and at 8 Msps (53.125 cycles a
+sample) a far path at 160 samples for the first MEAS_8, in the fine-timing
+unit test's ``ft_far_aligned_11`` and ``ft_far_aligned_8``. By the limit
+above, the 64 samples fewer of a 1/8 prefix raise these to about 17 and
+32 (not run). A single stream, or streams that
 are not aligned, never meet the limit. Beyond it the FRAME carries
 ``lost`` rather than a wrong time. Keeping the time bits of the entries the
 history overwrites (a time-only ring of 256 entries a stream) would remove
@@ -239,10 +287,11 @@ The decision latency adds to the old terms the far reach, because the far
 ``e`` can be ``R`` samples earlier than the search window. The worst is
 ``2 S + R + 16 = 304`` samples at 8 Msps, 16,150 cycles, then 96 for the
 slot pipeline and the CFO unit, 210 for the first job's snapshot (no
-search overlaps it), 32 x 300 = 9,600 for the jobs and 16 for the
-hand-over, 26,072 in all. ``DECISION_LATENCY`` is 26,400 (PARAMS[31:16] =
-1,650), which leaves 328 cycles, about ten cycles a job. The unit tests
-measure 286 cycles a job at the largest settings.
+search overlaps it), 32 x 310 = 9,920 for the jobs and 16 for the
+hand-over, 26,392 in all. ``DECISION_LATENCY`` is 26,400 (PARAMS[31:16] =
+1,650), which leaves 8 cycles. The fine-timing unit tests measure at most
+MEAS_WORST cycles a job on average at the largest settings, and no job's
+search takes more than MEAS_LONGEST.
 
 Each metric lane forms a complex product with three multiplies. For
 ``x = a + jb`` and its lag ``y = c + jd`` we register the pre-sums ``a + b``,

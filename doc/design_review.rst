@@ -495,3 +495,108 @@ so, and the README lists it among the known issues.
      - The model follows both, and the expected FRAME records carry
        ``lost``, which the scoreboard checks.
      - ``level_rise``, ``first_sample_far`` and the model's unit tests.
+
+Lag-serial cross-correlation
+----------------------------
+
+The change that replaced the near and far scans' per-lag accumulators with
+one pair of adder trees, two lags a cycle, was reviewed the same way before
+its RTL was written. The rows below are the faults that review found in the
+first draft, each now fixed in the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - XC-1
+     - The far halves were taken from the sixth tree level before the count
+       of negated taps was added back, so every far half magnitude was off
+       by that count and ``l_far`` could move.
+     - high
+     - The negated taps enter inverted, and their count is kept for each
+       64-tap half and component and added to that half at the sixth
+       level, so halves and sums are exact.
+     - Fine-timing unit test, every far case against the model
+       (``ft_far_paths``, ``ft_far_paths_3``, ``ft_far_worst_throughput``,
+       ``ft_far_aligned_11``, ``ft_far_aligned_8`` and both early-reach
+       sweeps).
+   * - XC-2
+     - The near compares, the maximum and the neighbour reads covered the
+       whole 64-entry store, so a job with a small ``E`` could take ``C``,
+       ``l_pk`` or ``l_fa`` from entries left by an earlier job, or from
+       zero entries.
+     - high
+     - A valid mask made from ``E`` at the job start. Only entries of lags
+       ``-E`` to 15 enter the range, the maximum and the compares, and a
+       neighbour outside them reads as zero.
+     - ``ft_early_sweep_0_31`` and ``ft_early_sweep_17_48`` (every ``E``
+       from 0 to 48, jobs of different ``E`` back to back), the
+       ``ft_decisions`` cases, and the checker's ``a_near_mask_from_early``
+       and ``a_near_lags_valid``.
+   * - XC-3
+     - The far hit flag, the far result and the one-lag delay line were not
+       cleared per job, and the ``l + 1`` neighbour of ``l = -E-1`` was
+       taken from whatever the delay line held.
+     - high
+     - All three are cleared at the job start, and the ``l + 1``
+       neighbour of ``-E-1`` is zero.
+     - ``ft_far_paths`` and ``ft_far_paths_3`` (far jobs followed by jobs
+       with no far path, the scan off or a path beyond the reach) and the
+       sweeps, whose first paths lie 12 to 20 lags past ``-E``.
+   * - XC-4
+     - The far hit did not require ``C > 0``, so with ``C = 0`` every far
+       lag would hit, because every half reaches ``C >> 1 = 0``.
+     - medium
+     - The hit is gated by ``C > 0``, and the unit stops issuing far pairs
+       once it knows ``C = 0``.
+     - The checker's ``a_no_far_hit_at_zero`` in every run. No test case
+       reaches ``C = 0`` with a found metric peak.
+   * - XC-5
+     - An odd ``E`` or ``R`` broke the pairing of lags: the last near pair
+       could hold the first far lag, and the last far pair a lag beyond
+       ``-R``.
+     - medium
+     - The first far lag ``-E-1`` of a near pair is kept in a one-lag
+       register and judged ahead of the far pairs, and a slot beyond
+       ``-R`` is masked. Both cases depend on the word alignment of lag 14
+       as well as on ``E`` and ``R``.
+     - The sweeps and the far cases, which meet both cases (the testbench
+       prints how many jobs of each it ran).
+   * - XC-6
+     - A window of 130 samples could not hold the first load, whose first
+       lag pair can need all 132 samples of 33 words, and the first tree
+       stage held three adds.
+     - medium
+     - A 132-sample window loaded from the word of the first pair's earlier
+       lag, and staging registers for the entering word, so a tree stage
+       holds two adds.
+     - Every unit case, at all four alignments of lag 14.
+   * - XC-7
+     - The cycle table left out the pipeline latencies, and the margin left
+       in ``DECISION_LATENCY`` was small.
+     - medium
+     - The stall is counted from the last near issue, and the far pairs
+       restart while the near magnitudes are still formed. The job budget
+       is 310 cycles, ``DECISION_LATENCY`` stays 26,400.
+     - The sweeps at ``R = 224`` and the largest other settings, and every
+       unit case, fail any job whose search takes more than 310 cycles.
+       The checker's ``a_cycles_in_budget`` bounds the unit at 175.
+   * - XC-8
+     - With two lags a cycle, the neighbours of a far hit were ambiguous
+       when hits fell on adjacent lags in one pair or in consecutive pairs.
+     - low
+     - The later lag in scan order (the earlier in time) takes every field,
+       its pending ``l - 1`` neighbour included.
+     - Far cases against the model, whose far paths hit on runs of
+       adjacent lags (fraction within 2 LSB).
+   * - XC-9
+     - The far-start limit under aligned load moves by about one job with
+       the longer job.
+     - low
+     - The specification's sentence is updated from a measurement.
+     - ``ft_far_aligned_11`` and ``ft_far_aligned_8``.

@@ -115,11 +115,19 @@ module fmg_ft_xcorr_search
   logic        [    MAG_W-1:0] max_q            [       2];
   logic        [    MAG_W-1:0] c_q;
   logic                        c_ready_q;
-  logic        [          2:0] near_step_q;
-  logic        [  ENTRIES-1:0] peak_hit_q;
-  logic        [  ENTRIES-1:0] arrival_hit_q;
+  logic                        scan_active_q;
+  logic        [  GROUP_W-1:0] scan_group_q;
+  logic        [    LANES-1:0] scan_peak;
+  logic        [    LANES-1:0] scan_arrival;
+  logic                        peak_found_q;
+  logic                        arrival_found_q;
   logic        [  ENTRY_W-1:0] peak_entry_q;
   logic        [  ENTRY_W-1:0] arrival_entry_q;
+  logic                        read_active_q;
+  logic        [          2:0] read_step_q;
+  logic        [  ENTRY_W-1:0] read_entry;
+  logic                        read_zero;
+  logic        [    MAG_W-1:0] read_mag;
   logic                        near_ready_q;
 
   // Far judgement
@@ -362,25 +370,59 @@ module fmg_ft_xcorr_search
     end
   end
 
-  function automatic logic [ENTRY_W-1:0] earliest(logic [ENTRIES-1:0] hits);
-    logic [ENTRY_W-1:0] entry;
-    entry = '0;
-    for (int index = ENTRIES - 1; index >= 0; index--) begin
+  // Peak and first arrival, a group of eight lags a cycle from the earliest,
+  // then the six neighbour magnitudes through one read port
+  always_comb begin
+    scan_peak = '0;
+    scan_arrival = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [ENTRY_W-1:0] entry;
+      entry = {scan_group_q, 3'(lane)};
+      scan_peak[lane]    = mask_q[entry] && mag_q[entry] >= c_q;
+      scan_arrival[lane] = mask_q[entry] && mag_q[entry] >= (c_q >> arrival_shift);
+    end
+  end
+
+  function automatic logic [2:0] first_lane(logic [LANES-1:0] hits);
+    logic [2:0] lane;
+    lane = '0;
+    for (int index = LANES - 1; index >= 0; index--) begin
       if (hits[index]) begin
-        entry = ENTRY_W'(index);
+        lane = 3'(index);
       end
     end
-    return entry;
+    return lane;
   endfunction
 
-  // Peak and first arrival: compare, encode, then read the neighbours
+  always_comb begin
+    logic [ENTRY_W-1:0] entry;
+    logic               edge_low;
+    logic               edge_high;
+    entry = (read_step_q < 3'd3) ? arrival_entry_q : peak_entry_q;
+    edge_low = entry == first_entry_q;
+    edge_high = entry == '1;
+    read_zero = 1'b0;
+    read_entry = entry;
+    if (read_step_q == 3'd0 || read_step_q == 3'd3) begin
+      read_zero  = edge_low;
+      read_entry = entry - 1'b1;
+    end else if (read_step_q == 3'd2 || read_step_q == 3'd5) begin
+      read_zero  = edge_high;
+      read_entry = entry + 1'b1;
+    end
+    read_mag = read_zero ? '0 : mag_q[read_entry];
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      near_step_q     <= '0;
-      peak_hit_q      <= '0;
-      arrival_hit_q   <= '0;
+      scan_active_q   <= 1'b0;
+      scan_group_q    <= '0;
+      peak_found_q    <= 1'b0;
+      arrival_found_q <= 1'b0;
       peak_entry_q    <= '0;
       arrival_entry_q <= '0;
+      read_active_q   <= 1'b0;
+      read_step_q     <= '0;
       near_ready_q    <= 1'b0;
       arrival_lag     <= '0;
       at_edge         <= 1'b0;
@@ -393,32 +435,57 @@ module fmg_ft_xcorr_search
       peak_at_mag     <= '0;
       peak_after_mag  <= '0;
     end else if (start) begin
-      near_step_q  <= '0;
-      near_ready_q <= 1'b0;
+      scan_active_q <= 1'b0;
+      read_active_q <= 1'b0;
+      near_ready_q  <= 1'b0;
     end else begin
-      near_step_q <= {near_step_q[1:0], max_last_q};
-      if (near_step_q[0]) begin
-        for (int entry = 0; entry < ENTRIES; entry++) begin
-          peak_hit_q[entry]    <= mask_q[entry] && mag_q[entry] >= c_q;
-          arrival_hit_q[entry] <= mask_q[entry] && mag_q[entry] >= (c_q >> arrival_shift);
+      // C is complete in the cycle after the last group's maximum
+      if (max_last_q) begin
+        scan_active_q   <= 1'b1;
+        scan_group_q    <= first_entry_q[ENTRY_W-1-:GROUP_W];
+        peak_found_q    <= 1'b0;
+        arrival_found_q <= 1'b0;
+      end else if (scan_active_q) begin
+        logic peak_done;
+        logic arrival_done;
+        peak_done    = peak_found_q || scan_peak != '0;
+        arrival_done = arrival_found_q || scan_arrival != '0;
+        if (!peak_found_q && scan_peak != '0) begin
+          peak_found_q <= 1'b1;
+          peak_entry_q <= {scan_group_q, first_lane(scan_peak)};
+        end
+        if (!arrival_found_q && scan_arrival != '0) begin
+          arrival_found_q <= 1'b1;
+          arrival_entry_q <= {scan_group_q, first_lane(scan_arrival)};
+        end
+        scan_group_q <= scan_group_q + 1'b1;
+        if ((peak_done && arrival_done) || scan_group_q == '1) begin
+          scan_active_q <= 1'b0;
+          read_active_q <= 1'b1;
+          read_step_q   <= '0;
         end
       end
-      if (near_step_q[1]) begin
-        peak_entry_q    <= earliest(peak_hit_q);
-        arrival_entry_q <= earliest(arrival_hit_q);
-      end
-      if (near_step_q[2]) begin
-        near_ready_q    <= 1'b1;
-        arrival_lag     <= LAG_W'(arrival_entry_q) - LAG_W'(EARLY_MAX);
-        at_edge         <= arrival_entry_q == first_entry_q || arrival_entry_q == '1;
-        mag_before      <= (arrival_entry_q == first_entry_q) ? '0 : mag_q[arrival_entry_q-1'b1];
-        mag_at          <= mag_q[arrival_entry_q];
-        mag_after       <= (arrival_entry_q == '1) ? '0 : mag_q[arrival_entry_q+1'b1];
-        peak_lag        <= LAG_W'(peak_entry_q) - LAG_W'(EARLY_MAX);
-        peak_edge       <= peak_entry_q == first_entry_q || peak_entry_q == '1;
-        peak_before_mag <= (peak_entry_q == first_entry_q) ? '0 : mag_q[peak_entry_q-1'b1];
-        peak_at_mag     <= mag_q[peak_entry_q];
-        peak_after_mag  <= (peak_entry_q == '1) ? '0 : mag_q[peak_entry_q+1'b1];
+
+      if (read_active_q) begin
+        read_step_q <= read_step_q + 1'b1;
+        unique case (read_step_q)
+          3'd0: begin
+            arrival_lag <= LAG_W'(arrival_entry_q) - LAG_W'(EARLY_MAX);
+            at_edge     <= arrival_entry_q == first_entry_q || arrival_entry_q == '1;
+            peak_lag    <= LAG_W'(peak_entry_q) - LAG_W'(EARLY_MAX);
+            peak_edge   <= peak_entry_q == first_entry_q || peak_entry_q == '1;
+            mag_before  <= read_mag;
+          end
+          3'd1: mag_at <= read_mag;
+          3'd2: mag_after <= read_mag;
+          3'd3: peak_before_mag <= read_mag;
+          3'd4: peak_at_mag <= read_mag;
+          default: begin
+            peak_after_mag <= read_mag;
+            read_active_q  <= 1'b0;
+            near_ready_q   <= 1'b1;
+          end
+        endcase
       end
     end
   end

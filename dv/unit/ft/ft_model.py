@@ -462,11 +462,15 @@ FAR_CASES = (
 )
 
 
+# Aligned far load: 32 jobs at the largest settings, a first path 220
+# samples ahead at 11 Msps or 160 ahead at 8 Msps, the start lost or not
+ALIGNED_FAR = {11: (220, 38), 8: (160, 53)}
+
 # Early reaches of the two sweep sets, odd values included, 32 jobs each
 SWEEP_EARLY = (range(0, 32), range(17, 49))
 
 
-def build_far_cases(seed, worst=False, sweep=None):
+def build_far_cases(seed, worst=False, sweep=None, aligned=None):
     rng = np.random.default_rng(seed)
     section_a, section_b = preamble(rng)
     ref = quantize(section_b * 0.5)
@@ -476,6 +480,9 @@ def build_far_cases(seed, worst=False, sweep=None):
         # Largest settings, first path just past the early reach: the far hit
         # comes in the last groups and every job reads its start from the history
         cases = [(0, int(lead), 38, 48, 224, 32, "far", 2) for lead in rng.integers(62, 72, 32)]
+    elif aligned is not None:
+        lead, step = ALIGNED_FAR[aligned]
+        cases = [(0, lead, step, 48, 224, 32, "far", 2)] * 32
     elif sweep is not None:
         # Every early reach at the largest other settings, with a first path
         # 12 to 20 samples past it, so every pairing of lags and every far
@@ -633,13 +640,16 @@ def main():
                         help="first paths ahead of a stronger echo, replicas and edges")
     parser.add_argument("--sweep", type=int, choices=range(len(SWEEP_EARLY)),
                         help="early reach sweep set at the largest other settings")
+    parser.add_argument("--aligned-far", type=int, choices=sorted(ALIGNED_FAR),
+                        help="32 aligned far jobs at this rate in Msps")
     parser.add_argument("--fresh", action="store_true",
                         help="streams whose first sample since reset falls near the preamble")
     args = parser.parse_args()
     if args.fresh:
         jobs, streams, expected, ref = build_fresh_cases(args.seed)
-    elif args.far or args.sweep is not None:
-        jobs, streams, expected, ref = build_far_cases(args.seed, args.worst, args.sweep)
+    elif args.far or args.sweep is not None or args.aligned_far is not None:
+        jobs, streams, expected, ref = build_far_cases(args.seed, args.worst, args.sweep,
+                                                       args.aligned_far)
     else:
         jobs, streams, expected, ref = build_cases(args.seed, args.worst, not args.no_reference)
     write_cases(args.out, jobs, streams, expected, ref)

@@ -6,7 +6,6 @@ module tb_fmg_fine_timing;
   localparam int unsigned MAX_SAMPLES = 4096;
   localparam int unsigned WATCHDOG_CYCLES = 100000;
   localparam int unsigned JOB_CYCLES_MAX = 310;
-  localparam int unsigned ADVANCE_CYCLES = 39;
   localparam int unsigned GRANT_PERCENT = 60;
   localparam int unsigned FRAC_TOLERANCE = 2;
 
@@ -244,12 +243,14 @@ module tb_fmg_fine_timing;
     $fclose(handle);
   endtask
 
-  // Behavioural history: written count advances at about 11 Msps up to the cap.
+  // Behavioural history: written count advances at the stream's rate, one
+  // sample every arrival step plus a cycle, up to the cap.
   // The first fresh samples of a stream were never written since reset, so
   // their entries hold junk and the stream is filled only after 1,024 more.
   function automatic int written_rel(int stream);
     int advanced;
-    advanced = stream_start[stream] + (int'(cycle_q) - stream_pushed_at[stream]) / ADVANCE_CYCLES;
+    advanced = stream_start[stream] + (int'(cycle_q) - stream_pushed_at[stream]) /
+        (stream_arrival_step[stream] + 1);
     return (advanced > stream_cap[stream]) ? stream_cap[stream] : advanced;
   endfunction
 
@@ -351,10 +352,38 @@ module tb_fmg_fine_timing;
     end
   end
 
-  // Each buffer's search, from the metric start to the decision start
+  // Each buffer's search, from the metric start to the decision start, and
+  // the cross-correlation's part of it
   int search_started;
   int search_longest;
   int search_over;
+  int xcorr_started;
+  int xcorr_longest;
+
+  // Jobs whose last near pair holds -E - 1, and whose last far pair has a
+  // second lag beyond -R, from the first pair's lag
+  int boundary_jobs;
+  int masked_jobs;
+
+  always @(posedge clk) begin
+    if (rst_n && xcorr_started >= 0 && int'(cycle_q) == xcorr_started + 1) begin
+      int top;
+      int early;
+      int reach;
+      top = int'(u_dut.u_xcorr.lag_q);
+      early = int'(u_dut.ctx.early);
+      reach = int'(u_dut.ctx.reach);
+      if (reach > early && (top + early) % 2 == 0) boundary_jobs++;
+      if (reach > early && (top + reach) % 2 == 0) masked_jobs++;
+    end
+    if (rst_n && u_dut.xcorr_start) xcorr_started = int'(cycle_q);
+    if (rst_n && u_dut.xcorr_done && xcorr_started >= 0) begin
+      if (int'(cycle_q) - xcorr_started + 1 > xcorr_longest) begin
+        xcorr_longest = int'(cycle_q) - xcorr_started + 1;
+      end
+      xcorr_started = -1;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && u_dut.metric_start) search_started = int'(cycle_q);
@@ -465,6 +494,9 @@ module tb_fmg_fine_timing;
           check(ft_out_header.header.reserved == '0, $sformatf("job %0d reserved bits", job));
           if (decision.quality.far_path) far_count++;
           if (ft_out_header.header.far_lost) lost_count++;
+          if (decision.quality.far_path) begin
+            $display("- job %0d far, start %s", job, ft_out_header.header.far_lost ? "lost" : "kept");
+          end
           check(decision.start_time == start_time, $sformatf(
                 "job %0d start_time %h is not the time of sample %0d or the first sample",
                 job,
@@ -597,6 +629,10 @@ module tb_fmg_fine_timing;
     search_started = -1;
     search_longest = 0;
     search_over = 0;
+    xcorr_started = -1;
+    xcorr_longest = 0;
+    boundary_jobs = 0;
+    masked_jobs = 0;
   endtask
 
   task automatic push_jobs();
@@ -737,6 +773,10 @@ module tb_fmg_fine_timing;
     search_started = -1;
     search_longest = 0;
     search_over = 0;
+    xcorr_started = -1;
+    xcorr_longest = 0;
+    boundary_jobs = 0;
+    masked_jobs = 0;
     stale_first = -1;
     stale_second = -1;
     for (int stream = 0; stream < NUM_SLOTS; stream++) begin
@@ -838,7 +878,10 @@ module tb_fmg_fine_timing;
           "jobs %0d, decisions %0d, found %0d, late %0d, first decision at %0d, %0d cycles a job",
           job_count, decisions, found_count, late_count, decision_cycle[0] - push_cycle,
           span / (decisions - 1));
-      $display("longest search %0d cycles", search_longest);
+      $display("longest search %0d cycles, longest cross-correlation %0d", search_longest,
+               xcorr_longest);
+      $display("lag -E - 1 in the last near pair in %0d jobs, a masked last far lag in %0d",
+               boundary_jobs, masked_jobs);
       $display("longest wait for a history grant %0d cycles", request_wait_max);
       $display("far placements %0d, far starts lost %0d", far_count, lost_count);
       for (int job = 0; job < job_count; job++) begin
