@@ -149,7 +149,7 @@ A negated tap enters its tree inverted, and the count of inverted taps is
 added back after the sixth level, kept apart for each 64-tap half and
 component. The two halves of every lag, which the far rule needs, and their
 sum are then exact. The trees are registered every two levels (four
-stages), so a stage holds two adds of at most 23 bits. The window is loaded
+stages), so a stage holds two adds of at most 25 bits. The window is loaded
 from the word that holds the earlier lag of the first pair, so the first
 pair is lags 15 and 14 only when lag 14 starts a word. Otherwise it starts
 one to three lags higher and the lags above 15 are dropped. For example,
@@ -191,18 +191,27 @@ part, and when ``C = 0`` it stops issuing far pairs as soon as ``C`` is
 known.
 
 At the largest settings (``S = 32``, ``E = 48``, ``R = 224``, 1/4 prefix)
-a job takes 154 to 157 cycles from the start to the results, depending on
-the alignment of lag 14.
+a job takes 155 to 158 cycles, from its start cycle to the cycle its results
+are ready, depending on the alignment of lag 14. The fine-timing unit test
+measures 158 at most.
 
 ======================================== =========
 Step                                     Cycles
 ======================================== =========
 window load, from the start cycle        18
 near pairs, from lag 15 to 18 down       32 to 34
-trees held after the last near pair      10 or 11
+trees held after the last near pair      9 or 10
 far pairs, lags ``-E-1`` to ``-R``       88
 trees, squares and far result            8
 ======================================== =========
+
+The unit is 168,542 generic cells and 15,645 flops
+(``syn/area.sh fmg_ft_xcorr build/area/fmg_ft_xcorr``). The window and
+trees (``fmg_ft_xcorr_tree``) take 95,202 of them, and the stores,
+squarers, near search and far result (``fmg_ft_xcorr_search``) 72,585. The
+two scans it replaced took 812,817 (138,212 near and 674,605 far). It is
+still above its area budget of 120,000 (``make area``). The tree adders
+(about 60,000) and the sixteen squarers (about 35,000) are most of it.
 
 A far placement needs the input time of sample ``F``, which lies before the
 span. The engine reads the one history column that holds ``F`` through the
@@ -258,17 +267,19 @@ is 249 samples at 11 Msps (38.64 cycles a sample). Its oldest sample is then
 earliest near frame start ``F`` (``d_pk = d^ - S`` and ``l_fa = -E``). The
 near ``F`` has to be read during the snapshot, so the span must keep the
 ``E`` samples ahead of the metric's own earliest sample, and the margin
-grows only with a faster job: at the MEAS_WORST cycles a job measured at the
-largest settings it is MEAS_MARGIN samples.
+grows only with a faster job: at the 306 cycles a job measured at the
+largest settings it is 11 samples.
 
 The far ``F`` is read at the end of the job's search, so it stays in the
 history while ``943 - (R - |l_far|) + w <= 1,023`` with ``w`` the job's wait
 in samples. At 11 Msps and a 1/4 prefix a far path at 220 samples is timed
-for the first MEAS_11 of 32 aligned jobs, and at 8 Msps (53.125 cycles a
-sample) a far path at 160 samples for the first MEAS_8, in the fine-timing
-unit test's ``ft_far_aligned_11`` and ``ft_far_aligned_8``. By the limit
-above, the 64 samples fewer of a 1/8 prefix raise these to about 17 and
-32 (not run). A single stream, or streams that
+for the first 15 of 32 aligned jobs, and at 8 Msps (53.125 cycles a
+sample) a far path at 160 samples for the first 30, with the metric peak at
+the end of section B (fine-timing unit tests ``ft_far_aligned_11`` and
+``ft_far_aligned_8``). A peak at the early edge of the search puts ``F`` up
+to 32 samples further back, about four jobs at 11 Msps. The 64 samples
+fewer of a 1/8 prefix add about eight jobs at 11 Msps and time all 32 at
+8 Msps (not run). A single stream, or streams that
 are not aligned, never meet the limit. Beyond it the FRAME carries
 ``lost`` rather than a wrong time. Keeping the time bits of the entries the
 history overwrites (a time-only ring of 256 entries a stream) would remove
@@ -290,8 +301,8 @@ slot pipeline and the CFO unit, 210 for the first job's snapshot (no
 search overlaps it), 32 x 310 = 9,920 for the jobs and 16 for the
 hand-over, 26,392 in all. ``DECISION_LATENCY`` is 26,400 (PARAMS[31:16] =
 1,650), which leaves 8 cycles. The fine-timing unit tests measure at most
-MEAS_WORST cycles a job on average at the largest settings, and no job's
-search takes more than MEAS_LONGEST.
+306 cycles a job on average at the largest settings, and no job's search
+took more than 309.
 
 Each metric lane forms a complex product with three multiplies. For
 ``x = a + jb`` and its lag ``y = c + jd`` we register the pre-sums ``a + b``,

@@ -441,10 +441,15 @@ samples of the stream were written after it), the FRAME is placed at
 ``b0n`` with the fraction of the parabola around ``l_pk``, ``far`` stays
 set and ``lost`` is set. This happens only when jobs queue, and it is a
 limit of the block under aligned load. With 32 streams aligned at 11 Msps,
-a 1/4 prefix and a first path 220 samples ahead, the jobs served from the
-10th on find ``F`` gone (23 of 32 report ``lost``). At 8 Msps with a first
-path 160 samples ahead the jobs from the 25th on do. A single stream, or
-streams whose frames do not arrive together, are not affected.
+a 1/4 prefix, ``S = 32``, ``E = 48`` and a first path 220 samples ahead, the
+jobs served from the 16th on found ``F`` gone when the metric peak lay at
+the end of section B (14 of 32 reported ``lost``, measured by the
+fine-timing unit test ``ft_far_aligned_11`` of ``dv/unit/ft/run.sh``). A
+peak at the early edge of the search puts ``F`` up to 32 samples further
+back, which at 11 Msps costs about four more jobs. At 8 Msps with a first path 160
+samples ahead the jobs from the 31st on lost ``F`` (``ft_far_aligned_8``).
+A single stream, or streams whose frames do not arrive together, are not
+affected.
 
 Decision
 ~~~~~~~~
@@ -495,9 +500,9 @@ Term                                                            Cycles
 samples at 8 Msps (53.125 cycles a sample)                      16,150
 slot pipeline and CFO estimate                                  96
 the first job's snapshot, which no search overlaps              210
-31 jobs queued ahead and the job itself, 300 cycles each        9,600
+31 jobs queued ahead and the job itself, 310 cycles each        9,920
 header hand-over to the output                                  16
-total 26,072, rounded up with margin                            26,400
+total 26,392, rounded up                                        26,400
 =============================================================== ==========
 
 A decision that is ready less than 8 cycles before its release cycle goes

@@ -2,9 +2,10 @@
 //
 // Near sums are stored by lag as they leave the trees, and their range sets
 // the shared shift. Sixteen squarers then give eight near magnitudes a cycle,
-// the maximum C follows, and parallel compares pick the near peak and first
-// arrival. Far pairs come out of the trees after that and are judged as they
-// pass, latest lag first, so the last hit seen is the earliest far arrival.
+// the maximum C follows, and a scan of eight lags a cycle picks the near peak
+// and first arrival. Far pairs come out of the trees after that and are
+// judged as they pass, latest lag first, so the last hit seen is the earliest
+// far arrival.
 module fmg_ft_xcorr_search
   import fmg_pkg::*;
   import fmg_ft_pkg::*;

@@ -174,13 +174,15 @@ test: the failing tests stay in the suite.
   and 2.3 samples.
 - Under aligned load a far frame start leaves the history before its job
   reads it, and the FRAME then carries `far` and `lost` at the near peak.
-  At 11 Msps, a 1/4 prefix and a first path 220 samples ahead this happens
-  from the 10th of 32 aligned jobs, and at 8 Msps with a path 160 ahead from
-  the 25th. A time-only ring of the evicted entries would remove it. With
-  `far` set, software cannot tell this case from a far start before the
-  stream's first sample, which also sets `lost`.
-- History retention keeps 16 samples of margin for the 32nd aligned job at
-  the 300-cycle job budget (about 27 at the measured 286 cycles), at S = 32,
+  At 11 Msps, a 1/4 prefix and a first path 220 samples ahead this happened
+  from the 16th of 32 aligned jobs in the fine-timing unit test (about four
+  jobs sooner with the metric peak at the early edge of the search), and at
+  8 Msps with a path 160 ahead from the 31st. A time-only ring of the
+  evicted entries would remove it. With `far` set, software cannot tell
+  this case from a far start before the stream's first sample, which also
+  sets `lost`.
+- History retention keeps 8 samples of margin for the 32nd aligned job at
+  the 310-cycle job budget (11 at the measured 306 cycles), at S = 32,
   E = 48, a 1/4 prefix and 11 Msps.
 - The clock target is missed or unmeasured, after three attempts on the
   fine-timing engine. Its best figure is a worst setup slack of -317.5 ps
@@ -292,3 +294,8 @@ test: the failing tests stay in the suite.
   about 17 kB a cell on the 10,478-cell netlist. The 192 cell models that
   `syn/gates_cells.py` writes from the Liberty functions are proved
   against yosys's reading of the Liberty files.
+- The cross-correlation (`fmg_ft_xcorr`) is 168,542 generic cells against
+  its area budget of 120,000 (`syn/area.sh fmg_ft_xcorr`), mostly tree
+  adders and sixteen squarers. Its job leaves little of the 310-cycle job
+  budget: the fine-timing unit test's longest job took 309 cycles, with the
+  far start read from the history.
