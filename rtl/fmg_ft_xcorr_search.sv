@@ -56,7 +56,6 @@ module fmg_ft_xcorr_search
   localparam int unsigned ENTRY_W = $clog2(ENTRIES);
   localparam int unsigned LANES = 8;
   localparam int unsigned GROUP_W = $clog2(ENTRIES / LANES);
-  localparam int unsigned SQUARERS = 2 * LANES;
   localparam int unsigned NEAR_W = 16;
   localparam int unsigned SCALED_W = 18;
   localparam int unsigned SQUARE_W = 2 * SCALED_W;
@@ -84,8 +83,8 @@ module fmg_ft_xcorr_search
   logic signed [FAR_LAG_W-1:0] boundary_lag;
 
   // Near sums and shift
-  logic signed [   XACC_W-1:0] store_re_q       [ ENTRIES];
-  logic signed [   XACC_W-1:0] store_im_q       [ ENTRIES];
+  logic signed [   XACC_W-1:0] store_re_q       [ENTRIES];
+  logic signed [   XACC_W-1:0] store_im_q       [ENTRIES];
   logic        [   XACC_W-1:0] range_q;
   logic        [ XSHIFT_W-1:0] shift_q;
   logic                        boundary_valid_q;
@@ -98,22 +97,25 @@ module fmg_ft_xcorr_search
   logic                        inject;
   logic                        far_input;
 
-  // Squarers, shared by near groups and far pairs
+  // Squarers: the low eight are shared by near groups and far pairs, and
+  // the high eight take only the 16-bit near values
   logic                        valid_q1;
   logic                        valid_q2;
   logic                        valid_q3;
   square_tag_t                 tag_q1;
   square_tag_t                 tag_q2;
   square_tag_t                 tag_q3;
-  logic signed [ SCALED_W-1:0] scaled_q1        [SQUARERS];
-  logic        [ SQUARE_W-1:0] square_q2        [SQUARERS];
-  logic        [ SQUARE_W-1:0] lane_q3          [   LANES];
+  logic signed [ SCALED_W-1:0] scaled_q1        [  LANES];
+  logic signed [   NEAR_W-1:0] scaled_high_q1   [  LANES];
+  logic        [ SQUARE_W-1:0] square_q2        [  LANES];
+  logic        [ 2*NEAR_W-1:0] square_high_q2   [  LANES];
+  logic        [ SQUARE_W-1:0] lane_q3          [  LANES];
 
   // Near magnitudes and maximum
-  logic        [    MAG_W-1:0] mag_q            [ ENTRIES];
+  logic        [    MAG_W-1:0] mag_q            [ENTRIES];
   logic                        max_valid_q;
   logic                        max_last_q;
-  logic        [    MAG_W-1:0] max_q            [       2];
+  logic        [    MAG_W-1:0] max_q            [      2];
   logic        [    MAG_W-1:0] c_q;
   logic                        c_ready_q;
   logic                        scan_active_q;
@@ -134,7 +136,7 @@ module fmg_ft_xcorr_search
   // Far judgement
   logic                        far_valid;
   logic        [          1:0] far_slot_hit;
-  logic        [FAR_MAG_W-1:0] far_mag          [       2];
+  logic        [FAR_MAG_W-1:0] far_mag          [      2];
   logic        [FAR_MAG_W-1:0] delay_q;
   logic                        pending_q;
   logic                        far_found_q;
@@ -250,15 +252,17 @@ module fmg_ft_xcorr_search
   // Scaling, squares and lane sums
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q1  <= 1'b0;
-      valid_q2  <= 1'b0;
-      valid_q3  <= 1'b0;
-      tag_q1    <= '0;
-      tag_q2    <= '0;
-      tag_q3    <= '0;
-      scaled_q1 <= '{default: '0};
-      square_q2 <= '{default: '0};
-      lane_q3   <= '{default: '0};
+      valid_q1       <= 1'b0;
+      valid_q2       <= 1'b0;
+      valid_q3       <= 1'b0;
+      tag_q1         <= '0;
+      tag_q2         <= '0;
+      tag_q3         <= '0;
+      scaled_q1      <= '{default: '0};
+      scaled_high_q1 <= '{default: '0};
+      square_q2      <= '{default: '0};
+      square_high_q2 <= '{default: '0};
+      lane_q3        <= '{default: '0};
     end else begin
       valid_q1 <= !start && (group_active_q || far_input);
       valid_q2 <= !start && valid_q1;
@@ -272,8 +276,13 @@ module fmg_ft_xcorr_search
           logic signed [NEAR_W-1:0] near_im;
           near_re = NEAR_W'(store_re_q[{group_q, 3'(lane)}] >>> shift_q);
           near_im = NEAR_W'(store_im_q[{group_q, 3'(lane)}] >>> shift_q);
-          scaled_q1[2*lane]   <= SCALED_W'(near_re);
-          scaled_q1[2*lane+1] <= SCALED_W'(near_im);
+          if (lane < LANES / 2) begin
+            scaled_q1[2*lane]   <= SCALED_W'(near_re);
+            scaled_q1[2*lane+1] <= SCALED_W'(near_im);
+          end else begin
+            scaled_high_q1[2*lane-LANES]   <= near_re;
+            scaled_high_q1[2*lane-LANES+1] <= near_im;
+          end
         end
       end else if (far_input) begin
         tag_q1          <= '0;
@@ -300,14 +309,17 @@ module fmg_ft_xcorr_search
       end
       if (valid_q1) begin
         tag_q2 <= tag_q1;
-        for (int index = 0; index < SQUARERS; index++) begin
-          square_q2[index] <= scaled_q1[index] * scaled_q1[index];
+        for (int index = 0; index < LANES; index++) begin
+          square_q2[index]      <= scaled_q1[index] * scaled_q1[index];
+          square_high_q2[index] <= scaled_high_q1[index] * scaled_high_q1[index];
         end
       end
       if (valid_q2) begin
         tag_q3 <= tag_q2;
-        for (int lane = 0; lane < LANES; lane++) begin
+        for (int lane = 0; lane < LANES / 2; lane++) begin
           lane_q3[lane] <= square_q2[2*lane] + square_q2[2*lane+1];
+          lane_q3[lane+LANES/2] <= SQUARE_W'(MAG_W'(square_high_q2[2*lane]) +
+                                             MAG_W'(square_high_q2[2*lane+1]));
         end
       end
     end

@@ -46,9 +46,7 @@ module fmg_ft_xcorr_tree
   logic        [     TAPS-1:0] sign_im_q;
   logic        [  COUNT_W-1:0] count_re_q   [ HALVES];
   logic        [  COUNT_W-1:0] count_im_q   [ HALVES];
-  logic        [    COUNT_W:0] total_re_q;
-  logic        [    COUNT_W:0] total_im_q;
-  logic        [          1:0] count_step_q;
+  logic                        count_step_q;
 
   half_t                       window_q     [XWINDOW];
   half_t       [BUF_LANES-1:0] stage_next_q;
@@ -70,20 +68,14 @@ module fmg_ft_xcorr_tree
       sign_im_q    <= '0;
       count_re_q   <= '{default: '0};
       count_im_q   <= '{default: '0};
-      total_re_q   <= '0;
-      total_im_q   <= '0;
-      count_step_q <= '0;
+      count_step_q <= 1'b0;
     end else begin
-      count_step_q <= {count_step_q[0], setup};
+      count_step_q <= setup;
       if (setup) begin
         sign_re_q <= sign_re;
         sign_im_q <= sign_im;
       end
-      if (count_step_q[1]) begin
-        total_re_q <= (COUNT_W + 1)'(count_re_q[0]) + (COUNT_W + 1)'(count_re_q[1]);
-        total_im_q <= (COUNT_W + 1)'(count_im_q[0]) + (COUNT_W + 1)'(count_im_q[1]);
-      end
-      if (count_step_q[0]) begin
+      if (count_step_q) begin
         for (int half = 0; half < HALVES; half++) begin
           logic [COUNT_W-1:0] re_count;
           logic [COUNT_W-1:0] im_count;
@@ -227,14 +219,16 @@ module fmg_ft_xcorr_tree
       half_q4  <= '0;
     end else if (valid_q[3]) begin
       for (int slot = 0; slot < SLOTS; slot++) begin
+        logic signed [XHALF_W-1:0] re_half[HALVES];
+        logic signed [XHALF_W-1:0] im_half[HALVES];
         for (int half = 0; half < HALVES; half++) begin
-          half_q4[slot][half].re <= XHALF_W'(re_q3[slot][half]) + XHALF_W'(count_re_q[half]);
-          half_q4[slot][half].im <= XHALF_W'(im_q3[slot][half]) + XHALF_W'(count_im_q[half]);
+          re_half[half] = XHALF_W'(re_q3[slot][half]) + XHALF_W'(count_re_q[half]);
+          im_half[half] = XHALF_W'(im_q3[slot][half]) + XHALF_W'(count_im_q[half]);
+          half_q4[slot][half].re <= re_half[half];
+          half_q4[slot][half].im <= im_half[half];
         end
-        total_q4[slot].re <= XACC_W'(re_q3[slot][0]) + XACC_W'(re_q3[slot][1]) +
-            XACC_W'(total_re_q);
-        total_q4[slot].im <= XACC_W'(im_q3[slot][0]) + XACC_W'(im_q3[slot][1]) +
-            XACC_W'(total_im_q);
+        total_q4[slot].re <= XACC_W'(re_half[0]) + XACC_W'(re_half[1]);
+        total_q4[slot].im <= XACC_W'(im_half[0]) + XACC_W'(im_half[1]);
       end
     end
   end
