@@ -142,8 +142,7 @@ sum and the difference of its components, so a sign tap only selects and
 inverts. Tree A adds the 128 taps over window positions 1 to 128 and tree B
 over positions 0 to 127, so one cycle gives lag ``l`` and lag ``l - 1``.
 The window then slides back two samples, and a word from the first read
-port enters every other pair through a staging register, which also keeps
-the sum and difference adds away from the trees.
+port enters every other pair through a two-word staging register.
 
 A negated tap enters its tree inverted, and the count of inverted taps is
 added back after the sixth level, kept apart for each 64-tap half and
@@ -158,17 +157,20 @@ and both are dropped.
 
 Near sums go into a 64-entry store by lag as they leave the trees, and
 their one's-complement magnitudes are ORed into the range that sets the
-shared shift. After the last near pair the trees hold. Sixteen squarers of
-18 bits then give the near magnitudes eight lags a cycle, from the first
-group of eight that holds a valid lag (two groups at ``E = 0``, eight at
-``E = 48``). The running maximum takes a group's two four-lag maxima and
-``C`` in one stage of parallel compares, so ``C`` is known five cycles
-after the last group. The valid stored magnitudes are then compared with
-``C`` and with ``C >> ARRIVAL_SHIFT`` all at once, a priority encoder picks
-the earliest lag of each, and the neighbours are read from the store, three
-cycles in all. A valid mask made from ``E`` at the job start keeps every
-entry outside ``-E`` to 15 (an earlier job's, of any stream) out of the
-range, the maximum, the compares and the neighbours.
+shared shift. After the last near pair the trees hold. Sixteen squarers
+(eight of 18 bits, which the far halves share, and eight of 16 bits) then
+give the near magnitudes eight lags a cycle, from the first group of eight
+that holds a valid lag (two groups at ``E = 0``, eight at ``E = 48``). The
+running maximum takes a group's two four-lag maxima and ``C`` in one stage
+of parallel compares, so ``C`` is known five cycles after the last group.
+The stored magnitudes are then scanned eight lags a cycle from the same
+group on, each compared with ``C`` and with ``C >> ARRIVAL_SHIFT``, until
+the earliest lag reaching each is found. The six neighbour magnitudes follow
+through one read port, so ``l_pk``, ``l_fa`` and their parabolas are ready
+at most 14 cycles after ``C``, long before the far pairs end. A valid mask
+made from ``E`` at the job start keeps every entry outside ``-E`` to 15 (an
+earlier job's, of any stream) out of the range, the maximum, the compares
+and the neighbours.
 
 The trees resume on the far pairs ``2 + G`` cycles after the last near pair
 was issued (``G`` the near groups), so that their squares follow the last

@@ -21,7 +21,7 @@ Testbench                  Builds                  Covers
 ``tb_fmg_correlator``      32 streams              running sums and plateau search against ``corr_reference.py``
 ``tb_fmg_cfo``             fixed                   CFO angle against a floating-point estimate, request queue
 ``tb_fmg_nco_lane``        fixed                   derotation against an exact rotation
-``tb_fmg_fine_timing``     32 streams              decisions against ``ft_model.py``, far paths, starts lost or before sample 0, stale jobs
+``tb_fmg_fine_timing``     32 streams              decisions against ``ft_model.py``, far paths, starts lost or before sample 0, stale jobs, E = 0 to 48, 310 cycles a job
 ``tb_fmg_ft_decide``       fixed                   fraction, metric level, times and the late flag
 ``tb_fmg_fft``             fixed                   forward and inverse windows against NumPy, gaps between windows, reset at a window
 ``tb_fmg_win_reader``      4 streams               window launch, eviction, window gain, slips and ignored slips, stale windows
