@@ -207,13 +207,15 @@ far pairs, lags ``-E-1`` to ``-R``       88
 trees, squares and far result            8
 ======================================== =========
 
-The unit is 168,542 generic cells and 15,645 flops
+The unit is 168,189 generic cells and 15,628 flops
 (``syn/area.sh fmg_ft_xcorr build/area/fmg_ft_xcorr``). The window and
-trees (``fmg_ft_xcorr_tree``) take 95,202 of them, and the stores,
+trees (``fmg_ft_xcorr_tree``) take 94,849 of them, and the stores,
 squarers, near search and far result (``fmg_ft_xcorr_search``) 72,585. The
-two scans it replaced took 812,817 (138,212 near and 674,605 far). It is
+two scans it replaced took 812,817 (138,212 near and 674,605 far), and the
+whole engine is now 401,578 cells and 36,290 flops
+(``syn/area.sh fmg_fine_timing build/area/fmg_fine_timing``). The unit is
 still above its area budget of 120,000 (``make area``). The tree adders
-(about 60,000) and the sixteen squarers (about 35,000) are most of it.
+(about 60,000) and the sixteen squarers (about 30,000) are most of it.
 
 A far placement needs the input time of sample ``F``, which lies before the
 span. The engine reads the one history column that holds ``F`` through the

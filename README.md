@@ -145,7 +145,7 @@ A generic yosys count (default build, macros as black boxes, `synth -flatten
 | Unit | Cells | Flops | Examined | Result |
 |---|---|---|---|---|
 | `fmg_history` | 68,105 to 49,649 | 17,307 to 8,083 | the RAM wrapper's read hold | removed in its eight banks, which take every read in the next cycle (also in the FFT's reorder banks) |
-| `fmg_fine_timing` | 421,194 | 30,465 | NCO sine tables, far window (304 x 34 bits), 232-lag accumulators | the NCO lanes read each 8-kbit table half once (about 40% less table logic) and the far accumulators are 24 bits. The far window and accumulators are read in parallel every cycle, so they stay in flops |
+| `fmg_fine_timing` | 401,578 | 36,290 | NCO sine tables, the near and far scans' per-lag accumulators | the NCO lanes read each 8-kbit table half once (about 40% less table logic), and one lag-serial cross-correlation of 168,189 cells replaces the two scans (812,817) |
 | `fmg_chan_est` | 141,736 | 12,565 | per-stream and queue arrays | none. Each array is under the 4,096 bits at which a macro pays |
 | `fmg_regs` | 120,851 | 16,546 | per-stream registers, counters | none. The per-stream registers drive every stream's configuration in parallel, and the counters stay in flops (`doc/design.rst`, "Register file") |
 | `fmg_correlator` | 76,102 | 6,637 | RAM use, arrays | none found worth changing |
@@ -294,7 +294,7 @@ test: the failing tests stay in the suite.
   about 17 kB a cell on the 10,478-cell netlist. The 192 cell models that
   `syn/gates_cells.py` writes from the Liberty functions are proved
   against yosys's reading of the Liberty files.
-- The cross-correlation (`fmg_ft_xcorr`) is 168,542 generic cells against
+- The cross-correlation (`fmg_ft_xcorr`) is 168,189 generic cells against
   its area budget of 120,000 (`syn/area.sh fmg_ft_xcorr`), mostly tree
   adders and sixteen squarers. Its job leaves little of the 310-cycle job
   budget: the fine-timing unit test's longest job took 309 cycles, with the
