@@ -483,7 +483,9 @@ module fmg_fine_timing
             far_at_q       <= far_at;
             far_after_q    <= far_after;
             search_state_q <= SEARCH_SIDE;
-            side_step_q    <= '0;
+            side_step_q    <= 2'd1;
+            start_timed_q  <= 1'b0;
+            start_before_q <= 1'b0;
             lag_q          <= xcorr_lag;
             edge_q         <= xcorr_edge;
             before_q       <= FAR_MAG_W'(xcorr_before);
@@ -494,6 +496,16 @@ module fmg_fine_timing
             peak_before_q  <= FAR_MAG_W'(xcorr_peak_before);
             peak_at_q      <= FAR_MAG_W'(xcorr_peak_at);
             peak_after_q   <= FAR_MAG_W'(xcorr_peak_after);
+
+            // Side step 0 done here, so the far start read comes a cycle sooner
+            if (far_found) begin
+              near_pos_q <= (POS_W + 1)'(peak_pos_q) - (POS_W + 1)'(255) +
+                  (POS_W + 1)'(xcorr_peak_lag);
+              body_pos_q <= (POS_W + 1)'(peak_pos_q) - (POS_W + 1)'(255) + (POS_W + 1)'(far_lag);
+            end else begin
+              near_pos_q <= (POS_W + 1)'(peak_pos_q) - (POS_W + 1)'(255) + (POS_W + 1)'(xcorr_lag);
+              body_pos_q <= (POS_W + 1)'(peak_pos_q) - (POS_W + 1)'(255) + (POS_W + 1)'(xcorr_lag);
+            end
           end
         end
 
@@ -550,10 +562,14 @@ module fmg_fine_timing
         // The far start lies before the span: one history column holds it
         SEARCH_HISTORY: begin
           if (far_response) begin
+            // A lost start takes the near peak, whose position is known
             if (far_age >= INDEX_W'(HIST_SPAN) || start_before) begin
               far_lost_q     <= 1'b1;
               search_state_q <= SEARCH_SIDE;
-              side_step_q    <= '0;
+              side_step_q    <= 2'd1;
+              body_pos_q     <= near_pos_q;
+              start_timed_q  <= 1'b0;
+              start_before_q <= 1'b0;
             end else begin
               side_start_q.time_lo <= hist_ft_rsp.column[far_age[HIST_COL_W+HIST_DEPTH_W-1:HIST_COL_W]]
                   .time_lo;
