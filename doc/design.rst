@@ -271,8 +271,8 @@ is 249 samples at 11 Msps (38.64 cycles a sample). Its oldest sample is then
 earliest near frame start ``F`` (``d_pk = d^ - S`` and ``l_fa = -E``). The
 near ``F`` has to be read during the snapshot, so the span must keep the
 ``E`` samples ahead of the metric's own earliest sample, and the margin
-grows only with a faster job: at the 306 cycles a job measured at the
-largest settings it is 11 samples.
+grows only with a faster job: at the 304 cycles a job measured at the
+largest settings it is 13 samples.
 
 The far ``F`` is read at the end of the job's search, so it stays in the
 history while ``943 - (R - |l_far|) + w <= 1,023`` with ``w`` the job's wait
@@ -305,8 +305,8 @@ slot pipeline and the CFO unit, 210 for the first job's snapshot (no
 search overlaps it), 32 x 310 = 9,920 for the jobs and 16 for the
 hand-over, 26,392 in all. ``DECISION_LATENCY`` is 26,400 (PARAMS[31:16] =
 1,650), which leaves 8 cycles. The fine-timing unit tests measure at most
-306 cycles a job on average at the largest settings, and no job's search
-took more than 309.
+304 cycles a job on average at the largest settings, and no job's search
+took more than 308.
 
 Each metric lane forms a complex product with three multiplies. For
 ``x = a + jb`` and its lag ``y = c + jd`` we register the pre-sums ``a + b``,

@@ -182,7 +182,7 @@ test: the failing tests stay in the suite.
   this case from a far start before the stream's first sample, which also
   sets `lost`.
 - History retention keeps 8 samples of margin for the 32nd aligned job at
-  the 310-cycle job budget (11 at the measured 306 cycles), at S = 32,
+  the 310-cycle job budget (13 at the measured 304 cycles), at S = 32,
   E = 48, a 1/4 prefix and 11 Msps.
 - The clock target is missed or unmeasured, after three attempts on the
   fine-timing engine. Its best figure is a worst setup slack of -317.5 ps
@@ -297,5 +297,6 @@ test: the failing tests stay in the suite.
 - The cross-correlation (`fmg_ft_xcorr`) is 168,189 generic cells against
   its area budget of 120,000 (`syn/area.sh fmg_ft_xcorr`), mostly tree
   adders and sixteen squarers. Its job leaves little of the 310-cycle job
-  budget: the fine-timing unit test's longest job took 309 cycles, with the
-  far start read from the history.
+  budget: the fine-timing unit test's longest job took 308 cycles, with the
+  far start read from the history, and 309 with other seeds of its random
+  history grants.
