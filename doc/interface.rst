@@ -446,10 +446,10 @@ jobs served from the 16th on found ``F`` gone when the metric peak lay at
 the end of section B (14 of 32 reported ``lost``, measured by the
 fine-timing unit test ``ft_far_aligned_11`` of ``dv/unit/ft/run.sh``). A
 peak at the early edge of the search puts ``F`` up to 32 samples further
-back, which at 11 Msps costs about four more jobs. At 8 Msps with a first path 160
-samples ahead the jobs from the 31st on lost ``F`` (``ft_far_aligned_8``).
-A single stream, or streams whose frames do not arrive together, are not
-affected.
+back, which at 11 Msps costs about four more jobs. At 8 Msps with a first
+path 160 samples ahead the jobs from the 31st on lost ``F``
+(``ft_far_aligned_8``). A single stream, or streams whose frames do not
+arrive together, are not affected.
 
 Decision
 ~~~~~~~~
