@@ -145,7 +145,7 @@ A generic yosys count (default build, macros as black boxes, `synth -flatten
 | Unit | Cells | Flops | Examined | Result |
 |---|---|---|---|---|
 | `fmg_history` | 68,105 to 49,649 | 17,307 to 8,083 | the RAM wrapper's read hold | removed in its eight banks, which take every read in the next cycle (also in the FFT's reorder banks) |
-| `fmg_fine_timing` | 401,578 | 36,290 | NCO sine tables, the near and far scans' per-lag accumulators | the NCO lanes read each 8-kbit table half once (about 40% less table logic), and one lag-serial cross-correlation of 168,189 cells replaces the two scans (812,817) |
+| `fmg_fine_timing` | 401,886 | 36,290 | NCO sine tables, the near and far scans' per-lag accumulators | the NCO lanes read each 8-kbit table half once (about 40% less table logic), and one lag-serial cross-correlation of 168,189 cells replaces the two scans (812,817) |
 | `fmg_chan_est` | 141,736 | 12,565 | per-stream and queue arrays | none. Each array is under the 4,096 bits at which a macro pays |
 | `fmg_regs` | 120,851 | 16,546 | per-stream registers, counters | none. The per-stream registers drive every stream's configuration in parallel, and the counters stay in flops (`doc/design.rst`, "Register file") |
 | `fmg_correlator` | 76,102 | 6,637 | RAM use, arrays | none found worth changing |
