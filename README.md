@@ -171,7 +171,7 @@ A generic yosys count (default build, macros as black boxes, `synth -flatten
 | Unit | Cells | Flops | Examined | Result |
 |---|---|---|---|---|
 | `fmg_history` | 68,105 to 49,649 | 17,307 to 8,083 | the RAM wrapper's read hold | removed in its eight banks, which take every read in the next cycle (also in the FFT's reorder banks) |
-| `fmg_fine_timing` | 421,194 | 30,465 | NCO sine tables, far window (304 x 34 bits), 232-lag accumulators | the NCO lanes read each 8-kbit table half once (about 40% less table logic, since replaced, below) and the far accumulators are 24 bits. The far window and accumulators are read in parallel every cycle, so they stay in flops |
+| `fmg_fine_timing` | 401,886 | 36,290 | NCO sine tables, the near and far scans' per-lag accumulators | the NCO lanes read each 8-kbit table half once (about 40% less table logic), and one lag-serial cross-correlation of 168,189 cells replaces the two scans (812,817) |
 | `fmg_chan_est` | 141,862 to 105,613 | 12,563 to 11,703 | per-stream and queue arrays, multiplier use, widths against the specification's bounds | idle multipliers take a second job (pilot tracker, inverse pass on the equalizer's multipliers, one squarer pair and one reciprocal in the LS pass), and the CORDIC and reciprocal inputs are as wide as their bounds. No array is large enough for a macro (`doc/design.rst`, "Channel estimator, equalizer and output") |
 | `fmg_regs` | 120,851 to 37,750 | 16,546 to 5,497 | per-stream registers, counters | the counters moved to a RAM that is drained one stream a cycle, ten register-file macros at 32 streams (design notes, "Register file"). The per-stream registers drive every stream's configuration in parallel, so they stay in flops |
 | `fmg_correlator` | 76,102 to 55,164 | 6,637 to 3,855 | carried sums and tags, products, squares, widths | three-multiply conjugate products, squarer trees, a delay RAM for the sums, index and state, and narrower norm shifts (Design notes, "Correlator and CFO") |
@@ -216,13 +216,15 @@ test: the failing tests stay in the suite.
   and 2.3 samples.
 - Under aligned load a far frame start leaves the history before its job
   reads it, and the FRAME then carries `far` and `lost` at the near peak.
-  At 11 Msps, a 1/4 prefix and a first path 220 samples ahead this happens
-  from the 10th of 32 aligned jobs, and at 8 Msps with a path 160 ahead from
-  the 25th. A time-only ring of the evicted entries would remove it. With
-  `far` set, software cannot tell this case from a far start before the
-  stream's first sample, which also sets `lost`.
-- History retention keeps 16 samples of margin for the 32nd aligned job at
-  the 300-cycle job budget (about 27 at the measured 286 cycles), at S = 32,
+  At 11 Msps, a 1/4 prefix and a first path 220 samples ahead this happened
+  from the 16th of 32 aligned jobs in the fine-timing unit test (about four
+  jobs sooner with the metric peak at the early edge of the search), and at
+  8 Msps with a path 160 ahead from the 31st. A time-only ring of the
+  evicted entries would remove it. With `far` set, software cannot tell
+  this case from a far start before the stream's first sample, which also
+  sets `lost`.
+- History retention keeps 8 samples of margin for the 32nd aligned job at
+  the 310-cycle job budget (13 at the measured 304 cycles), at S = 32,
   E = 48, a 1/4 prefix and 11 Msps.
 - The clock target is missed or unmeasured, after three attempts on the
   fine-timing engine. Its best figure is a worst setup slack of -317.5 ps
@@ -338,3 +340,9 @@ test: the failing tests stay in the suite.
   about 17 kB a cell on the 10,478-cell netlist. The 192 cell models that
   `syn/gates_cells.py` writes from the Liberty functions are proved
   against yosys's reading of the Liberty files.
+- The cross-correlation (`fmg_ft_xcorr`) is 168,189 generic cells against
+  its area budget of 120,000 (`syn/area.sh fmg_ft_xcorr`), mostly tree
+  adders and sixteen squarers. Its job leaves little of the 310-cycle job
+  budget: the fine-timing unit test's longest job took 308 cycles, with the
+  far start read from the history, and 309 with other seeds of its random
+  history grants.
