@@ -23,7 +23,9 @@ else
     exit 1
   fi
 fi
-existing=$(grep -c '^   "m[0-9]' "$table" 2>/dev/null || true)
+# Rows can leave the table, so new ids follow the highest one, not the count
+existing=$(grep -o '^   "m[0-9]*' "$table" 2>/dev/null | tr -dc '0-9\n' | sort -n | tail -n 1 || true)
+existing=$((10#${existing:-0}))
 seed=$((base_seed + existing))
 
 # Seed and how many lines to keep
