@@ -457,6 +457,17 @@ state that asks for it. The words of the two copies differ by a multiple of
 flops and drive both copies' macros from one inverter, so the address flops
 carry a keep attribute.
 
+Synthesized alone (``make synth SYN_TOP=fmg_ft_metric``), the metric meets
+425 MHz at the slow corner with +184.7 ps. The worst paths run from
+``thr128`` through the shared compare multipliers into the merge and
+threshold registers, with ``thr128`` taken at a fifth of the period,
+although it comes from the engine's job context flops. The carry-save
+stage of 17 terms and its 27-bit add keep +656.6 ps from the slide flag,
+which inverts the leaving terms. The lane select and
+pre-add behind the buffer output keep +779.4 ps with the buffer data taken
+at 470.6 ps, where the register-file macros give it 218 ps after the clock
+and one row select. No path needed a change.
+
 FFT
 ---
 
@@ -609,6 +620,20 @@ pending add and the 32-to-1 select into the drain register, and the RAM
 output through one 32-bit add into the RAM write data. Each is one add a
 stage. The interrupt bits still take a registered OR of each counter's
 valid bits, so IRQ_STATUS sees an event one cycle after its bus, as before.
+
+The count-bus path starts in another unit. The fine-timing engine and the
+output buffer drive their buses through logic, and the other four units
+straight from flops. In synthesis at the slow corner
+(``make synth SYN_TOP=fmg_regs``) a bus takes at most 773.5 ps inside the
+register file, so a driver may use about 1,570 ps of the 2,353 ps period.
+The output buffer's latest bus bit leaves at 965.7 ps and the fine-timing
+decision's LATE at 1,121.2 ps in their own runs, with their inputs taken
+at a fifth of the period, so these paths keep +630.9 and +483.8 ps. The
+engine's STALE entry passes one more select after the decision and the job
+queue's stale check, and was not timed because the engine does not finish
+synthesis. We did not register the buses. A register there would move
+every event by one cycle against the drain, and the write-back stage would
+then have to add the events of the drain cycle itself.
 
 The generic cell counts before and after the change, default build (32
 streams), RAM macros as black boxes:

@@ -105,7 +105,7 @@ mutant and CI figures come from `.ci/run` on the final tree.
 | Line and branch coverage | 90% each | 98.5% lines (648 of 658), 99.0% branches (1,269 of 1,282), 55 of 55 cover points, over the 1- and 8-stream builds | `make coverage` |
 | Formal proofs | pass | 17 of 17 proofs and their four concurrent-SVA simulations (bounds in `formal/README.rst`). The two `est_busy` tasks added since pass on their own, and `make formal` has not been run with them | `make formal`, `sby -f formal/est_busy/est_busy.sby prove cover` |
 | Mutants | all killed, at most two waived | 45 killed, 1 waived with its reason and 2 proved equivalent (m40 by `formal/pilot_busy`, m06 by `formal/est_busy`), of 48 (deliberate test bugs on copies, `dv/mutants/table.rst`). The 45 kills are from `make mutants` before m06 was settled. Run alone, m06 survives its test (`dv/unit/sym/run.sh`) | `make mutants`, `MUTANT_JOBS=1 dv/mutants/run.sh m06` |
-| Clock at the ASAP7 slow corner, after synthesis | 425 MHz (2,353 ps), no negative slack | missed or unmeasured (known issues). Eight units synthesized alone meet it with +814.8 ps or more (Synthesis by unit). The fine-timing engine's best figure is a worst setup slack of -317.5 ps on 16 endpoints, on an older tree before the far-path scan. The full design, the engine, the correlator, the history and the channel estimator did not finish synthesis here | `make synth SYN_TOP=<unit>`; the engine's figure from the flow's `synth` step with `DESIGN_NAME=fmg_fine_timing`, timed by `syn/synth_timing.tcl` |
+| Clock at the ASAP7 slow corner, after synthesis | 425 MHz (2,353 ps), no negative slack | missed or unmeasured (known issues). Eight units synthesized alone meet it with +814.8 ps or more, and the fine-timing metric and decision parts with +184.7 and +736.9 ps (Synthesis by unit). The fine-timing engine's best figure is a worst setup slack of -317.5 ps on 16 endpoints, on an older tree before the far-path scan. The full design, the engine, the correlator, the history and the channel estimator did not finish synthesis here | `make synth SYN_TOP=<unit>`; the engine's figure from the flow's `synth` step with `DESIGN_NAME=fmg_fine_timing`, timed by `syn/synth_timing.tcl` |
 | Layout, `fmg_ingress` at 32 streams | every net routed, no DRC, no negative slack | 2,065 cells, routed with 0 DRC violations, worst setup slack +1,313 ps, worst hold slack +0.8 ps (worst over the slow and fast corners) | `make pnr PNR_TOP=fmg_ingress PNR_PARAMS="NUM_STREAMS 32" PNR_VARIANT=pnr_ingress_s32` |
 | Layouts of small units | every net routed, no DRC, no negative slack | `fmg_ref_ram` 103 cells, setup +1,488 ps, hold +35.2 ps. One FFT SDF stage (DELAY 128) 748 cells, +1,252 / +17.0 ps. `fmg_ft_queue` 98 cells, +1,497 / +7.6 ps. `fmg_fft_reorder` 749 cells, +1,259 / +20.8 ps. `fmg_out_buf` at 8 streams 10,478 cells (15,201 placed, 12 macros, 153 minutes of flow), +392.1 / +2.0 ps. All routed with 0 DRC on commit 19ca627. `fmg_cfo` 21,942 cells (26,821 placed, 10 macros, 4,270 um2, 43.9% utilization, 133 minutes of flow), +1,169.1 / +34.2 ps, on commit bdab017. The slack is the worst over the slow and fast corners | `make pnr PNR_TOP=fmg_ref_ram PNR_PARAMS="" PNR_VARIANT=pnr_ref_ram CORE_UTILIZATION=20`, and likewise `PNR_TOP=fmg_fft_sdf_stage PNR_PARAMS="DELAY 128 IN_W 19 MINUS_J 0"`, `PNR_TOP=fmg_ft_queue`, `PNR_TOP=fmg_fft_reorder` `PNR_TOP=fmg_out_buf PNR_PARAMS="NUM_STREAMS 8"` and `PNR_TOP=fmg_cfo PNR_PARAMS="" PNR_VARIANT=pnr_cfo` |
 | RTL with the ASAP7 macro models | passes | `single_smoke` (1 stream) and `aligned32` (32 streams) pass, after the RAM wrapper lost its read hold in the history and reorder banks | `make gates-macros`, `make gates-macros GATES_STREAMS=32 GATES_TEST=aligned32` |
@@ -117,28 +117,51 @@ mutant and CI figures come from `.ci/run` on the final tree.
 
 Each unit synthesized alone with the flow's hierarchical mode at its default
 parameters (32 streams, 16 bits), setup timed at the slow corner and hold at
-the fast one with ideal clocks, on this tree's RTL before the frame tag and
-the history's read-hold change (`make synth SYN_TOP=<unit>`).
+the fast one with ideal clocks (`make synth SYN_TOP=<unit>`). The last column
+gives the tree. "Older" is this tree's RTL before the frame tag and the
+history's read-hold change.
 
-| Unit | Cells | Flops | RAM macros | Worst setup slack (ps) | Worst hold slack (ps) |
-|---|---|---|---|---|---|
-| `fmg_ingress` | 2,043 | 356 | 2 | +1,343.8 | -2.0 |
-| `fmg_ref_ram` | 102 | 1 | 2 | +1,602.8 | +67.6 |
-| `fmg_regs` | 123,491 | 16,546 | 2 | +928.8 | +38.0 |
-| `fmg_stream_sched` | 36,787 | 8,256 | 12 | +1,127.5 | +16.3 |
-| `fmg_cfo` | 22,236 | 2,547 | 10 | +1,332.5 | +48.7 |
-| `fmg_fft` | 53,386 | 7,903 | 5 | +971.1 | +5.2 |
-| `fmg_win_reader` | 64,991 | 6,533 | 10 | +814.8 | +30.8 |
-| `fmg_out_buf` | 35,091 | 6,435 | 12 | +924.0 | +35.7 |
-| `fmg_fine_timing` | not finished | | | -317.5 on an older tree (flat) | +67.2 on that tree |
-| `fmg_correlator`, `fmg_history`, `fmg_chan_est`, full design | not run to the end | | | | |
+| Unit | Cells | Flops | RAM macros | Worst setup slack (ps) | Worst hold slack (ps) | Tree |
+|---|---|---|---|---|---|---|
+| `fmg_ingress` | 2,043 | 356 | 2 | +1,343.8 | -2.0 | older |
+| `fmg_ref_ram` | 102 | 1 | 2 | +1,602.8 | +67.6 | older |
+| `fmg_regs` | 36,752 | 5,503 | 12 | +1,101.7 | +25.5 | commit b4bfc97 |
+| `fmg_stream_sched` | 36,787 | 8,256 | 12 | +1,127.5 | +16.3 | older |
+| `fmg_cfo` | 22,236 | 2,547 | 10 | +1,332.5 | +48.7 | older |
+| `fmg_fft` | 53,386 | 7,903 | 5 | +971.1 | +5.2 | older |
+| `fmg_win_reader` | 64,991 | 6,533 | 10 | +814.8 | +30.8 | older |
+| `fmg_out_buf` | 34,987 | 6,435 | 12 | +916.7 | +35.7 | commit b4bfc97 |
+| `fmg_ft_metric` (in `fmg_fine_timing`) | 99,141 | 4,899 | 0 | +184.7 | +30.8 | commit b4bfc97 |
+| `fmg_ft_decide` (in `fmg_fine_timing`) | 9,157 | 1,382 | 0 | +736.9 | +38.0 | commit b4bfc97 |
+| `fmg_fine_timing` | not finished | | | -317.5 (flat) | +67.2 | before the far-path scan |
+| `fmg_correlator`, `fmg_history`, `fmg_chan_est`, full design | not run to the end | | | | | |
 
 The ingress hold figure is one path from a flop straight into its FIFO
 macro's write data (48 ps clock-to-output against the macro's 50 ps hold).
-Its layout repairs it (+0.8 ps). The `fmg_regs` row was synthesized with
-the counters still in flops (105,017 of its cells). With the counters in a
-RAM it is 37,750 generic cells (`syn/area.sh fmg_regs build/area/fmg_regs`),
-and it has not been through the flow since.
+Its layout repairs it (+0.8 ps). The runs on commit b4bfc97 took 4.9
+minutes and 391 MB at most for `fmg_regs`, 15.8 minutes and 524 MB for
+`fmg_ft_metric`, 5.6 minutes and 383 MB for `fmg_out_buf` and 1.7 minutes
+and 318 MB for `fmg_ft_decide` (`/usr/bin/time -v`, one run at a time on
+the shared machine). The register file's counters are now in a RAM, and
+its worst paths are the count buses into the drain register. The metric's
+worst paths are the threshold and merge multiplies from `thr128`.
+
+A unit timed alone sees its inputs 470.6 ps (a fifth of the period) after
+the clock edge, so a path that starts in another unit is only partly seen.
+For the count buses we added up the two halves. Inside the register file a
+bus takes at most 773.5 ps to the drain register, which leaves each
+driver 1,572 ps (ingress) to 1,605 ps (fine timing). The ingress,
+scheduler, window reader and channel estimator drive their buses from
+flops. The output buffer's latest count-bus bit leaves at 965.7 ps in its
+own run, which gives the path at least +630.9 ps. In the fine-timing
+engine, `fmg_ft_decide` delivers LATE at 1,121.2 ps and STALE at 770.6 ps
+in its own run, and LATE goes straight onto the bus, so that path keeps at
+least +483.8 ps. STALE passes one more three-way select in the engine,
+next to a stale check of the job queue's output (a macro read, a 32-to-1
+epoch select and a 4-bit compare). Those were read but not timed, because
+the engine does not finish synthesis. Every driver input in these runs is
+taken at 470.6 ps, although most come from flops, so the sums are
+pessimistic. No count-bus register was added.
 
 ### Area examined
 
@@ -192,8 +215,9 @@ test: the failing tests stay in the suite.
   on 16 endpoints (engine alone, flat synthesis, on an older tree before
   the far-path scan). Since then the metric's address flops carry a keep
   attribute, which a reduced netlist of the metric and its buffers showed
-  to meet timing at the macro pins (+1,591.7 ps), but the engine has not
-  finished synthesis again. Hierarchical synthesis now runs past the
+  to meet timing at the macro pins (+1,591.7 ps), and the metric alone
+  now meets it with +184.7 ps, but the engine has not finished synthesis
+  again. Hierarchical synthesis now runs past the
   former crash, and eight units meet 425 MHz at synthesis (results table).
   The fine-timing engine, correlator, history, channel estimator and the
   full design did not finish synthesis on the shared machine: the engine
