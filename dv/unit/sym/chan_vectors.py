@@ -108,9 +108,14 @@ def main():
     models = {s: Stream() for s in epochs}
     symbol_count = {s: 0 for s in epochs}
 
-    # Window plan: (kind, stream, common phase, drift in samples, stale, level).
-    # The last symbol comes 22 dB above its preamble. Its pilots saturate at
-    # both ends of the real axis and the negative ones must be turned over.
+    # Window plan: (kind, stream, common phase, drift in samples, stale, level,
+    # noise). The last symbol of stream 12 comes 22 dB above its preamble. Its
+    # pilots saturate at both ends of the real axis and the negative ones must
+    # be turned over. The two frames of stream 7 at the end have noise under
+    # one LSB, so 16 |H|^2 / sigma2 lies between 2^26 and 2^34 and every
+    # carrier saturates its reliability. Their noise differs by 4 dB, so that
+    # the estimator's reliability shift, which steps by two for each octave
+    # of |H|, takes odd and even values near zero.
     plan = [
         ("preamble", 3, 0, 0, False),
         ("symbol", 3, 0.3, 0.1, False),
@@ -135,14 +140,19 @@ def main():
         ("symbol", 9, 2.5, -0.46, False),
         ("preamble", 12, 0, 0, False),
         ("symbol", 12, 0.0, 0.0, False, 12.0),
+        ("preamble", 7, 0, 0, False, 1.0, 8e-5),
+        ("symbol", 7, 0.4, 0.15, False, 1.0, 8e-5),
+        ("preamble", 7, 0, 0, False, 1.0, 5e-5),
+        ("symbol", 7, -0.3, -0.2, False, 1.0, 5e-5),
     ]
 
     windows = []
     records = []
     slips = []
     stale = 0
-    for kind, stream, phase, drift, is_stale, *level in plan:
-        level = level[0] if level else 1.0
+    for kind, stream, phase, drift, is_stale, *extra in plan:
+        level = extra[0] if extra else 1.0
+        sigma = extra[1] if len(extra) > 1 else noise.get(stream, 0.0)
         y = np.zeros(N, complex)
         epoch = epochs.get(stream, 0)
         if is_stale:
@@ -163,7 +173,6 @@ def main():
         else:
             y = (rng.normal(size=N) + 1j * rng.normal(size=N)) * 0.1
         if kind != "build":
-            sigma = noise[stream]
             y = y + (rng.normal(size=N) + 1j * rng.normal(size=N)) * sigma / np.sqrt(2)
         y_q = quantize(y, Y_MAX)
         symbol = symbol_count.get(stream, 0) if kind == "symbol" else 0
