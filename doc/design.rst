@@ -707,7 +707,9 @@ We share these multipliers:
 * The pilot tracker has one set of four. For a window it equalizes the
   pilots 2 to 9 cycles after its start, forms the mirrored-pair products
   25 to 32 cycles after it and scales the drift at cycle 53, and windows
-  are 256 cycles apart. The frac factor 20,764 is half the step factor
+  are 256 cycles apart. The step (the slope over 101, in 2^-24 turn a
+  subcarrier) is the slope times 41,528 over 2^16, rounded to nearest so
+  that it has no bias. The frac factor 20,764 is half the step factor
   41,528, so frac is the step product shifted one bit further.
 * The inverse pass lends Hn squared and Hn times the reciprocal to the
   equalizer's four apply multipliers, and the reliability product and its

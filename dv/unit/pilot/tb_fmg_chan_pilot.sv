@@ -1,4 +1,4 @@
-// Pilot tracker unit testbench: busy and done around each symbol
+// Pilot tracker unit testbench: busy and done around each symbol, and the drift step
 
 module tb_fmg_chan_pilot
   import fmg_pkg::*;
@@ -9,6 +9,19 @@ module tb_fmg_chan_pilot
   localparam int unsigned NUM_STREAMS = 4;
   localparam int unsigned NUM_WINDOWS = 40;
   localparam int unsigned DONE_LIMIT = 200;
+  localparam int unsigned DRIFT_WINDOWS = 400;
+  localparam int unsigned DRIFT_STREAM = 2;
+  localparam real PILOT_AMPLITUDE = 100000.0;
+  localparam real PI = 3.14159265358979;
+  localparam int PILOT_BIN[NUM_PILOTS] = '{13, 38, 63, 88, -88, -63, -38, -13};
+  // The pilot CORDIC's angle is within 4 LSB of 2^-18 turn, which is 2.5 LSB
+  // of the step, and the step's own rounding adds half an LSB. The angle sits
+  // about 0.2 LSB above the exact one on average (0.13 LSB of step), because
+  // its shifts truncate. Rounded to nearest, the step adds no bias of its
+  // own, and truncation would add -0.5 LSB, so the mean is held to a quarter.
+  localparam real STEP_ERROR_LIMIT = 3.0;
+  localparam real STEP_BIAS_LIMIT = 0.25;
+  localparam real FRAC_ERROR_LIMIT = 1.0;
   localparam int unsigned PILOT_ADDRESS_W = $clog2(NUM_STREAMS * NUM_PILOTS);
   localparam int unsigned STREAM_INDEX_W = $clog2(NUM_STREAMS);
 
@@ -131,8 +144,61 @@ module tb_fmg_chan_pilot
     clear = 1'b0;
   endtask
 
+  // A window of pilots on a line of phase against the stream's zero
+  // reference. The inverses of the drift stream are exactly 1, so the
+  // equalized pilots are the inputs. Returns the step and frac errors
+  // against the exact angle of the pair sum.
+  task automatic run_drift_window(input real phase, input real drift, output real step_error,
+                                  output real frac_error);
+    real pilot_re[NUM_PILOTS];
+    real pilot_im[NUM_PILOTS];
+    real sum_re;
+    real sum_im;
+    real slope_turns;
+    real angle;
+
+    clear        = 1'b1;
+    clear_stream = STREAM_INDEX_W'(DRIFT_STREAM);
+    @(negedge clk);
+    clear = 1'b0;
+    @(negedge clk);
+
+    for (int p = 0; p < NUM_PILOTS; p++) begin
+      angle = phase + 2.0 * PI * real'(PILOT_BIN[p]) * drift / 256.0;
+      start_pilots[p].re = FFT_OUT_W'(int'($floor(PILOT_AMPLITUDE * $cos(angle) + 0.5)));
+      start_pilots[p].im = FFT_OUT_W'(int'($floor(PILOT_AMPLITUDE * $sin(angle) + 0.5)));
+      pilot_re[p] = real'(start_pilots[p].re);
+      pilot_im[p] = real'(start_pilots[p].im);
+    end
+
+    // Sum of Z(p) conj(Z(-p)) over the four mirrored pairs
+    sum_re = 0.0;
+    sum_im = 0.0;
+    for (int p = 0; p < NUM_PILOTS / 2; p++) begin
+      sum_re += pilot_re[p] * pilot_re[NUM_PILOTS-1-p] + pilot_im[p] * pilot_im[NUM_PILOTS-1-p];
+      sum_im += pilot_im[p] * pilot_re[NUM_PILOTS-1-p] - pilot_re[p] * pilot_im[NUM_PILOTS-1-p];
+    end
+    slope_turns = $atan2(sum_im, sum_re) / (2.0 * PI);
+
+    start_stream = STREAM_INDEX_W'(DRIFT_STREAM);
+    start = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
+    while (!done) @(negedge clk);
+
+    // Step in 2^-24 turn a subcarrier, frac in 2^-7 sample
+    step_error = real'(done_step) - slope_turns * 16777216.0 / 101.0;
+    frac_error = real'(done_frac) - slope_turns * 256.0 * 128.0 / 101.0;
+  endtask
+
   initial begin
     int unsigned windows_started;
+    real step_error;
+    real frac_error;
+    real step_error_sum;
+    real step_error_peak;
+    real drift_phase;
+    real drift;
 
     rst_n         = 1'b0;
     clear         = 1'b0;
@@ -167,6 +233,44 @@ module tb_fmg_chan_pilot
       repeat ($urandom_range(1, 30)) @(negedge clk);
       run_window($urandom_range(0, NUM_STREAMS - 1), 1'b0);
       windows_started++;
+    end
+    repeat (20) @(negedge clk);
+
+    // Drift step and frac against the exact pair angle
+    for (int p = 0; p < NUM_PILOTS; p++) begin
+      inverse_table[DRIFT_STREAM*NUM_PILOTS+p].shift = SHIFT_W'(2);
+      inverse_table[DRIFT_STREAM*NUM_PILOTS+p].mantissa = '{re: 1, im: 0};
+    end
+    step_error_sum  = 0.0;
+    step_error_peak = 0.0;
+    // Each window is followed by its mirror image, so that errors odd in the
+    // drift, such as the step factor's own error, cancel in the mean
+    for (int w = 0; w < DRIFT_WINDOWS; w++) begin
+      if (w % 2 == 0) begin
+        drift_phase = real'($urandom_range(0, 1000)) / 1000.0 - 0.5;
+        drift = (real'($urandom_range(0, 1000)) / 1000.0 - 0.5) * 0.6;
+      end else begin
+        drift_phase = -drift_phase;
+        drift = -drift;
+      end
+      run_drift_window(drift_phase, drift, step_error, frac_error);
+      windows_started++;
+      step_error_sum += step_error;
+      if (step_error > STEP_ERROR_LIMIT || step_error < -STEP_ERROR_LIMIT) begin
+        fail($sformatf("step %0d is %.2f LSB off", done_step, step_error));
+      end
+      if (frac_error > FRAC_ERROR_LIMIT || frac_error < -FRAC_ERROR_LIMIT) begin
+        fail($sformatf("frac %0d is %.2f LSB off", done_frac, frac_error));
+      end
+      if (step_error > step_error_peak) step_error_peak = step_error;
+      if (-step_error > step_error_peak) step_error_peak = -step_error;
+      repeat ($urandom_range(1, 10)) @(negedge clk);
+    end
+    $display("%0d drift windows, step error mean %.3f LSB, peak %.3f LSB", DRIFT_WINDOWS,
+             step_error_sum / real'(DRIFT_WINDOWS), step_error_peak);
+    if (step_error_sum / real'(DRIFT_WINDOWS) > STEP_BIAS_LIMIT
+        || step_error_sum / real'(DRIFT_WINDOWS) < -STEP_BIAS_LIMIT) begin
+      fail($sformatf("step error mean %.3f LSB", step_error_sum / real'(DRIFT_WINDOWS)));
     end
     repeat (20) @(negedge clk);
 
