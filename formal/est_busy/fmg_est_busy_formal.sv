@@ -76,7 +76,8 @@ module fmg_est_busy_formal
       || u_dut.u_pilot.vector_out_valid || u_dut.u_pilot.strip_valid_q
       || u_dut.u_pilot.phase_ready_q || u_dut.u_pilot.pair_valid_q1
       || u_dut.u_pilot.pair_valid_q2 || u_dut.u_pilot.slope_ready_q
-      || u_dut.u_pilot.phase_known_q || u_dut.u_pilot.finish_q1 || u_dut.u_pilot.done;
+      || u_dut.u_pilot.phase_known_q || u_dut.u_pilot.finish_q1 || u_dut.u_pilot.done
+      || u_dut.u_pilot.vector_count_q != '0;
 
   assign busy_m06 = u_dut.ls_busy || (u_dut.pending_valid_q != '0) || pilot_busy_m06
       || u_dut.second_busy_q || u_dut.inv_busy || u_dut.eq_busy;

@@ -79,7 +79,7 @@ module fmg_pilot_busy_formal
       || u_dut.vector_in_valid || u_dut.vector_out_valid
       || u_dut.strip_valid_q && u_dut.phase_ready_q || u_dut.pair_valid_q1
       || u_dut.pair_valid_q2 || u_dut.slope_ready_q || u_dut.phase_known_q
-      || u_dut.finish_q1 || u_dut.done;
+      || u_dut.finish_q1 || u_dut.done || u_dut.vector_count_q != '0;
 
   a_busy_same :
   assert property (@(posedge clk) !rst_n || busy_anded == busy);
