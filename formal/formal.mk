@@ -27,7 +27,10 @@ FORMAL_PROOFS := \
   pilot_busy:prove \
   pilot_busy:cover \
   est_busy:prove \
-  est_busy:cover
+  est_busy:cover \
+  pilot_finish:count \
+  pilot_finish:prove \
+  pilot_finish:cover
 
 # Harness runs in Verilator with random stimulus, each with its unit's sources
 FORMAL_SIMS := ingress ft_queue fft_reorder history

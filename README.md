@@ -101,10 +101,10 @@ mutant and CI figures come from `.ci/run` on the final tree.
 | Equalized-carrier error by level, SUI-1, 30 dB | within 64 LSB RMS and 256 LSB peak | worst record RMS and peak at 0, -9, -18, -27, -36, -45, -54 and -63 dB: 12.6/50, 10.0/34, 11.4/59, 9.1/37, 12.0/38, 15.8/115, 10.8/38 and 9.3/39 LSB. Frames were found at every level, so the sweep did not reach a level where detection stops | `make -C dv/tb test TESTS=level_sweep` |
 | Dropped samples, 32 streams at 11 Msps | none over 200 frames each | none: 32 streams at 11 Msps, 200 frames each (1,056-sample frames of preamble, FCH and one symbol at a 1/32 prefix, gaps of 700 to 763 samples), 6,400 of 6,400 frames found and matched | `dv/tb/targets.sh target_nodrop 0 9 3` |
 | Tests | all pass | 91 passed, 0 failed, no known failures | `make test` |
-| Tests added since | all pass | `unit_ram` (RAM wrappers with macros against the behavioural models): 2 passed in 34 s with 2 jobs. `unit_pilot` (pilot tracker busy): passes since the tracker counts the vectors inside its CORDIC. `make test` has not been run on this tree | `TEST_JOBS=2 scripts/run_tests.sh unit_ram`, `dv/unit/pilot/run.sh` |
+| Tests added since | all pass | `unit_ram` (RAM wrappers with macros against the behavioural models): 2 passed in 34 s with 2 jobs. `unit_pilot` (pilot tracker busy, and the drift step and frac of 400 windows against the exact pair angle, mean step error 0.147 LSB, peak 1.485 LSB): passes. `make test` has not been run on this tree | `TEST_JOBS=2 scripts/run_tests.sh unit_ram`, `dv/unit/pilot/run.sh` |
 | Line and branch coverage | 90% each | 98.5% lines (648 of 658), 99.0% branches (1,269 of 1,282), 55 of 55 cover points, over the 1- and 8-stream builds | `make coverage` |
-| Formal proofs | pass | 17 of 17 proofs and their four concurrent-SVA simulations (bounds in `formal/README.rst`). The two `est_busy` tasks added since pass on their own, and `make formal` has not been run with them | `make formal`, `sby -f formal/est_busy/est_busy.sby prove cover` |
-| Mutants | all killed, at most two waived | 45 killed, 1 waived with its reason and 2 proved equivalent (m40 by `formal/pilot_busy`, m06 by `formal/est_busy`), of 48 (deliberate test bugs on copies, `dv/mutants/table.rst`). The 45 kills are from `make mutants` before m06 was settled. Run alone, m06 survives its test (`dv/unit/sym/run.sh`) | `make mutants`, `MUTANT_JOBS=1 dv/mutants/run.sh m06` |
+| Formal proofs | pass | 17 of 17 proofs and their four concurrent-SVA simulations (bounds in `formal/README.rst`). The two `est_busy` and three `pilot_finish` tasks added since, and the `pilot_busy` and `est_busy` tasks after their busy copies took the tracker's CORDIC count term, pass on their own. `make formal` has not been run with them | `make formal`, `sby -f formal/pilot_finish/pilot_finish.sby count prove cover` and likewise for the other two |
+| Mutants | all killed, at most two waived | 54 killed, 1 waived with its reason, 3 proved equivalent (m40 by `formal/pilot_busy`, m06 by `formal/est_busy`, m53 by `formal/pilot_finish`) and 1 whose line is gone (m11), of 59 rows (deliberate test bugs on copies, `dv/mutants/table.rst`). The kills come from `make mutants` and from runs of the rows added since, m57 and m58 after their new test cases (the estimator test's low-noise frames, the pilot test's drift step). Run alone, m06 and m53 survive their tests | `make mutants`, `MUTANT_JOBS=1 dv/mutants/run.sh m53 m57 m58` |
 | Clock at the ASAP7 slow corner, after synthesis | 425 MHz (2,353 ps), no negative slack | missed or unmeasured (known issues). Ten units and two parts of the fine-timing engine synthesized alone meet it, the worst with +184.7 ps (`fmg_ft_metric`) (Synthesis by unit). The fine-timing engine's best figure is a worst setup slack of -317.5 ps on 16 endpoints, on an older tree before the far-path scan. The full design, the engine, the history and the channel estimator did not finish synthesis here | `make synth SYN_TOP=<unit>`; the engine's figure from the flow's `synth` step with `DESIGN_NAME=fmg_fine_timing`, timed by `syn/synth_timing.tcl` |
 | Layout, `fmg_ingress` at 32 streams | every net routed, no DRC, no negative slack | 2,065 cells, routed with 0 DRC violations, worst setup slack +1,313 ps, worst hold slack +0.8 ps (worst over the slow and fast corners) | `make pnr PNR_TOP=fmg_ingress PNR_PARAMS="NUM_STREAMS 32" PNR_VARIANT=pnr_ingress_s32` |
 | Layouts of small units | every net routed, no DRC, no negative slack | `fmg_ref_ram` 103 cells, setup +1,488 ps, hold +35.2 ps. One FFT SDF stage (DELAY 128) 748 cells, +1,252 / +17.0 ps. `fmg_ft_queue` 98 cells, +1,497 / +7.6 ps. `fmg_fft_reorder` 749 cells, +1,259 / +20.8 ps. `fmg_out_buf` at 8 streams 10,478 cells (15,201 placed, 12 macros, 153 minutes of flow), +392.1 / +2.0 ps. All routed with 0 DRC on commit 19ca627. `fmg_cfo` 21,942 cells (26,821 placed, 10 macros, 4,270 um2, 43.9% utilization, 133 minutes of flow), +1,169.1 / +34.2 ps, on commit bdab017. The slack is the worst over the slow and fast corners | `make pnr PNR_TOP=fmg_ref_ram PNR_PARAMS="" PNR_VARIANT=pnr_ref_ram CORE_UTILIZATION=20`, and likewise `PNR_TOP=fmg_fft_sdf_stage PNR_PARAMS="DELAY 128 IN_W 19 MINUS_J 0"`, `PNR_TOP=fmg_ft_queue`, `PNR_TOP=fmg_fft_reorder` `PNR_TOP=fmg_out_buf PNR_PARAMS="NUM_STREAMS 8"` and `PNR_TOP=fmg_cfo PNR_PARAMS="" PNR_VARIANT=pnr_cfo` |
