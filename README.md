@@ -194,7 +194,7 @@ A generic yosys count (default build, macros as black boxes, `synth -flatten
 | Unit | Cells | Flops | Examined | Result |
 |---|---|---|---|---|
 | `fmg_history` | 68,105 to 49,649 | 17,307 to 8,083 | the RAM wrapper's read hold | removed in its eight banks, which take every read in the next cycle (also in the FFT's reorder banks) |
-| `fmg_fine_timing` | 401,886 | 36,290 | NCO sine tables, the near and far scans' per-lag accumulators | the NCO lanes read each 8-kbit table half once (about 40% less table logic), and one lag-serial cross-correlation of 168,189 cells replaces the two scans (812,817) |
+| `fmg_fine_timing` | 298,295 | 31,656 | NCO sine tables, the near and far scans' per-lag accumulators, the cross-correlation's adder trees and squarers | the NCO lanes read each 8-kbit table half once (about 40% less table logic), and one lag-serial cross-correlation replaces the two scans (812,817). Its trees reduce in carry-save form and its squarers add each cross product once, which took it from 168,189 to 117,441 cells (Design notes, "Fine timing") |
 | `fmg_chan_est` | 141,862 to 105,613 | 12,563 to 11,703 | per-stream and queue arrays, multiplier use, widths against the specification's bounds | idle multipliers take a second job (pilot tracker, inverse pass on the equalizer's multipliers, one squarer pair and one reciprocal in the LS pass), and the CORDIC and reciprocal inputs are as wide as their bounds. No array is large enough for a macro (`doc/design.rst`, "Channel estimator, equalizer and output") |
 | `fmg_regs` | 120,851 to 37,750 | 16,546 to 5,497 | per-stream registers, counters | the counters moved to a RAM that is drained one stream a cycle, ten register-file macros at 32 streams (design notes, "Register file"). The per-stream registers drive every stream's configuration in parallel, so they stay in flops |
 | `fmg_correlator` | 76,102 to 55,164 | 6,637 to 3,855 | carried sums and tags, products, squares, widths | three-multiply conjugate products, squarer trees, a delay RAM for the sums, index and state, and narrower norm shifts (Design notes, "Correlator and CFO") |
@@ -364,9 +364,11 @@ test: the failing tests stay in the suite.
   about 17 kB a cell on the 10,478-cell netlist. The 192 cell models that
   `syn/gates_cells.py` writes from the Liberty functions are proved
   against yosys's reading of the Liberty files.
-- The cross-correlation (`fmg_ft_xcorr`) is 168,189 generic cells against
-  its area budget of 120,000 (`syn/area.sh fmg_ft_xcorr`), mostly tree
-  adders and sixteen squarers. Its job leaves little of the 310-cycle job
+- The fine-timing engine (`fmg_fine_timing`) is 298,295 generic cells
+  against its area budget of 250,000 (`syn/area.sh fmg_fine_timing
+  build/area/fmg_fine_timing`). Its cross-correlation (`fmg_ft_xcorr`) is
+  within its own budget of 120,000, at 117,441 cells.
+- The cross-correlation's job leaves little of the 310-cycle job
   budget: the fine-timing unit test's longest job took 308 cycles, with the
   far start read from the history, and 309 with other seeds of its random
   history grants.
