@@ -985,17 +985,17 @@ Unit                   Cells     Flops    Budget    Before the area work
 ``fmg_history``        49,811    8,119    50,000    49,811
 ``fmg_correlator``     55,164    3,855    45,000    76,102
 ``fmg_cfo``            15,946    2,144    19,000    18,178
-``fmg_fine_timing``    349,152   33,152   250,000   1,040,408
+``fmg_fine_timing``    298,295   31,656   250,000   1,040,408
 ``fmg_win_reader``     45,998    6,575    40,000    50,954
 ``fmg_fft``            44,963    7,803    45,000    44,963
 ``fmg_chan_est``       105,646   11,708   95,000    141,862
 ``fmg_out_buf``        32,790    6,403    34,000    33,014
 ``fmg_regs``           37,750    5,497    40,000    120,851
 ``fmg_ref_ram``        50        1        100       50
-units together         759,639            750,000   1,598,669
+units together         708,782            750,000   1,598,669
 ====================== ========= ======== ========= =====================
 
-Inside the fine-timing engine the cross-correlation is 168,189 cells
+Inside the fine-timing engine the cross-correlation is 117,441 cells
 (budget 120,000), the metric 97,923 (70,000) and the snapshot with its four
 NCO lanes 70,075 (30,000). An NCO lane is 13,006 cells against a budget of
 5,000, because most of it is multipliers. The units over their

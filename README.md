@@ -6,10 +6,17 @@ samples, finds each stream's frame start exactly to the input sample,
 estimates the carrier offset and delivers equalized subcarriers with
 per-subcarrier reliability. It runs on one 425 MHz clock and targets ASAP7.
 
-This is release 1.0 (tag `1.0`). It has every feature of the specification,
-and its figures are in the results table below. The known issues list the
-targets it misses with their best figures, the checks that could not run on
-a machine of this size, and the limits a user must know.
+Release 1.0 (tag `1.0`) has every feature of the specification. This tree
+follows it with the area work on every large unit: the fine-timing engine's
+near and far scans are one lag-serial cross-correlation, the register
+file's counters live in a RAM, and the correlator, channel estimator,
+metric and NCO lanes share or narrow their arithmetic, every result
+bit-identical. The units together went from 1,598,669 to 708,782 generic
+cells. Sign-off (layouts, gate-level checks on the flow's netlist and the
+stated-length target runs) has not been repeated on this tree, so it is
+not a release. The known issues list the targets it misses with their best
+figures, the checks that could not run on a machine of this size, and the
+limits a user must know.
 
 ```
  AXI4-Stream in --> ingress --> slot scheduler --+--> dual-lag correlator --> CFO estimate
@@ -70,6 +77,7 @@ make lint elab test coverage formal mutants
 | `make coverage` | line, branch and cover-point coverage over the unit and top-level tests |
 | `make formal` | SymbiYosys proofs of ordering, ownership and accounting at small sizes |
 | `make mutants` | the mutant table in `dv/mutants/table.rst`, deliberate one-line test bugs applied to copies |
+| `make area` | generic cells and flops of every unit against `syn/area_budgets.txt` (yosys `synth -flatten -noabc`, RAM macros as black boxes), failing on a unit over its budget (not in CI) |
 | `make synth` | ORFS synthesis, hierarchical, of the full design or of one unit (`SYN_TOP=fmg_cfo`), setup timed at the slow corner and hold at the fast one, with a table by unit (not in CI) |
 | `make pnr` | ORFS layout of one unit at reduced size from the same config and SDC, then `make pnr-check` (not in CI) |
 | `make pnr-check` | reads a layout run's own reports and fails on a missing report, an unrouted net, a router DRC violation or negative setup or hold slack |
@@ -105,6 +113,7 @@ mutant and CI figures come from `.ci/run` on the final tree.
 | Line and branch coverage | 90% each | 98.5% lines (648 of 658), 99.0% branches (1,269 of 1,282), 55 of 55 cover points, over the 1- and 8-stream builds | `make coverage` |
 | Formal proofs | pass | 17 of 17 proofs and their four concurrent-SVA simulations (bounds in `formal/README.rst`). The two `est_busy` and three `pilot_finish` tasks added since, and the `pilot_busy` and `est_busy` tasks after their busy copies took the tracker's CORDIC count term, pass on their own. `make formal` has not been run with them | `make formal`, `sby -f formal/pilot_finish/pilot_finish.sby count prove cover` and likewise for the other two |
 | Mutants | all killed, at most two waived | 54 killed, 1 waived with its reason, 3 proved equivalent (m40 by `formal/pilot_busy`, m06 by `formal/est_busy`, m53 by `formal/pilot_finish`) and 1 whose line is gone (m11), of 59 rows (deliberate test bugs on copies, `dv/mutants/table.rst`). The kills come from `make mutants` and from runs of the rows added since, m57 and m58 after their new test cases (the estimator test's low-noise frames, the pilot test's drift step). Run alone, m06 and m53 survive their tests | `make mutants`, `MUTANT_JOBS=1 dv/mutants/run.sh m53 m57 m58` |
+| Generic area of the default build | units together under 750,000 cells, each unit under its budget | 708,782 cells for the units together (1,598,669 before the area work). Four units over their budgets, the fine-timing engine at 298,295 against 250,000 (Area by unit) | `make area` |
 | Clock at the ASAP7 slow corner, after synthesis | 425 MHz (2,353 ps), no negative slack | missed or unmeasured (known issues). Ten units and two parts of the fine-timing engine synthesized alone meet it, the worst with +184.7 ps (`fmg_ft_metric`) (Synthesis by unit). The fine-timing engine's best figure is a worst setup slack of -317.5 ps on 16 endpoints, on an older tree before the far-path scan. The full design, the engine, the history and the channel estimator did not finish synthesis here | `make synth SYN_TOP=<unit>`; the engine's figure from the flow's `synth` step with `DESIGN_NAME=fmg_fine_timing`, timed by `syn/synth_timing.tcl` |
 | Layout, `fmg_ingress` at 32 streams | every net routed, no DRC, no negative slack | 2,065 cells, routed with 0 DRC violations, worst setup slack +1,313 ps, worst hold slack +0.8 ps (worst over the slow and fast corners) | `make pnr PNR_TOP=fmg_ingress PNR_PARAMS="NUM_STREAMS 32" PNR_VARIANT=pnr_ingress_s32` |
 | Layouts of small units | every net routed, no DRC, no negative slack | `fmg_ref_ram` 103 cells, setup +1,488 ps, hold +35.2 ps. One FFT SDF stage (DELAY 128) 748 cells, +1,252 / +17.0 ps. `fmg_ft_queue` 98 cells, +1,497 / +7.6 ps. `fmg_fft_reorder` 749 cells, +1,259 / +20.8 ps. `fmg_out_buf` at 8 streams 10,478 cells (15,201 placed, 12 macros, 153 minutes of flow), +392.1 / +2.0 ps. All routed with 0 DRC on commit 19ca627. `fmg_cfo` 21,942 cells (26,821 placed, 10 macros, 4,270 um2, 43.9% utilization, 133 minutes of flow), +1,169.1 / +34.2 ps, on commit bdab017. The slack is the worst over the slow and fast corners | `make pnr PNR_TOP=fmg_ref_ram PNR_PARAMS="" PNR_VARIANT=pnr_ref_ram CORE_UTILIZATION=20`, and likewise `PNR_TOP=fmg_fft_sdf_stage PNR_PARAMS="DELAY 128 IN_W 19 MINUS_J 0"`, `PNR_TOP=fmg_ft_queue`, `PNR_TOP=fmg_fft_reorder` `PNR_TOP=fmg_out_buf PNR_PARAMS="NUM_STREAMS 8"` and `PNR_TOP=fmg_cfo PNR_PARAMS="" PNR_VARIANT=pnr_cfo` |
@@ -186,39 +195,22 @@ ABC, and the CFO unit and scheduler runs 2.5 and 2.6 minutes. Their peak
 memory was 447 MB, 344 MB and 406 MB (`/usr/bin/time -v make synth ...`),
 in each case in the flow's last synthesis step.
 
-### Area examined
+### Area by unit
 
-A generic yosys count (default build, macros as black boxes, `synth -flatten
--noabc`) of the five largest units, and what came of it:
-
-| Unit | Cells | Flops | Examined | Result |
-|---|---|---|---|---|
-| `fmg_history` | 68,105 to 49,649 | 17,307 to 8,083 | the RAM wrapper's read hold | removed in its eight banks, which take every read in the next cycle (also in the FFT's reorder banks) |
-| `fmg_fine_timing` | 298,295 | 31,656 | NCO sine tables, the near and far scans' per-lag accumulators, the cross-correlation's adder trees and squarers | the NCO lanes read each 8-kbit table half once (about 40% less table logic), and one lag-serial cross-correlation replaces the two scans (812,817). Its trees reduce in carry-save form and its squarers add each cross product once, which took it from 168,189 to 117,441 cells (Design notes, "Fine timing") |
-| `fmg_chan_est` | 141,862 to 105,613 | 12,563 to 11,703 | per-stream and queue arrays, multiplier use, widths against the specification's bounds | idle multipliers take a second job (pilot tracker, inverse pass on the equalizer's multipliers, one squarer pair and one reciprocal in the LS pass), and the CORDIC and reciprocal inputs are as wide as their bounds. No array is large enough for a macro (`doc/design.rst`, "Channel estimator, equalizer and output") |
-| `fmg_regs` | 120,851 to 37,750 | 16,546 to 5,497 | per-stream registers, counters | the counters moved to a RAM that is drained one stream a cycle, ten register-file macros at 32 streams (design notes, "Register file"). The per-stream registers drive every stream's configuration in parallel, so they stay in flops |
-| `fmg_correlator` | 76,102 to 55,164 | 6,637 to 3,855 | carried sums and tags, products, squares, widths | three-multiply conjugate products, squarer trees, a delay RAM for the sums, index and state, and narrower norm shifts (Design notes, "Correlator and CFO") |
-
-`fmg_out_buf`'s pending FRAME headers (4,928 bits) stay in flops because
-every slot compares its release cycle and epoch each cycle. Synthesis now
-runs with `SYNTH_MEMORY_MAX_BITS` at 8,192.
-The widths of the correlator, scheduler, history, ingress, CFO unit and
-CORDIC were audited against the specification's bounds, with their counts
-before and after in the design notes.
-The back units' widths were audited against the specification's bounds.
-`fmg_out_buf` went from 33,014 to 32,790 cells (3-bit record counts) and
-`fmg_win_reader` from 50,954 to 50,894 (a 26-bit gain shifter).
-`fmg_fft` stays at 44,963, because synthesis already dropped the one
-extra bit of its twiddle products (`doc/design.rst`, "FFT").
-
-The NCO lane was later rebuilt around a 256-entry octant table with a
-first-order correction and three rotation multiplies (Design notes,
-"Correlator and CFO"). By `syn/area.sh` a lane went from 17,919 to 13,006
-cells, `fmg_fine_timing` (four lanes) from 1,040,408 to 1,020,795 and
-`fmg_win_reader` (one lane) from 50,954 to 46,058. The engine's count
-before the rebuild is well above the 421,194 in the table, which
-`syn/area.sh` does not reproduce on this tree. Most of a lane is
-multipliers by this count, and the old table was only 1,668 of its cells.
+`make area` counts every unit's generic cells the same way (yosys
+`synth -flatten -noabc` of the unit alone at the default build, RAM macros
+as black boxes) and compares them with `syn/area_budgets.txt`. Each unit's
+count beside its budget, and what was done to reach it, is in
+`doc/design.rst` ("Area budgets" and each unit's section). The units
+together are 708,782 cells against a budget of 750,000. Over their
+budgets are the fine-timing engine (298,295 against 250,000, with its
+metric at 97,923 and its snapshot at 70,075), the channel estimator
+(105,646 against 95,000), the correlator (55,164 against 45,000) and the
+window reader (45,998 against 40,000), so `make area` fails. The widths of
+the front units, the back units and the fine-timing metric were audited
+against the specification's bounds, with what was narrowed in the design
+notes. Those of the snapshot, the decision and the register file were
+not.
 
 ## Known issues
 
@@ -249,20 +241,18 @@ test: the failing tests stay in the suite.
 - History retention keeps 8 samples of margin for the 32nd aligned job at
   the 310-cycle job budget (13 at the measured 304 cycles), at S = 32,
   E = 48, a 1/4 prefix and 11 Msps.
-- The clock target is missed or unmeasured, after three attempts on the
-  fine-timing engine. Its best figure is a worst setup slack of -317.5 ps
-  on 16 endpoints (engine alone, flat synthesis, on an older tree before
-  the far-path scan). Since then the metric's address flops carry a keep
-  attribute, which a reduced netlist of the metric and its buffers showed
-  to meet timing at the macro pins (+1,591.7 ps), and the metric alone
-  now meets it with +184.7 ps, but the engine has not finished synthesis
-  again. Hierarchical synthesis now runs past the
-  former crash, and ten units meet 425 MHz at synthesis (results table).
-  The fine-timing engine, history, channel estimator and the
-  full design did not finish synthesis on the shared machine: the engine
-  alone was still before ABC after 80 minutes, and a flat run of the full
-  design was still in its generic optimization after 70 minutes when
-  memory ran out.
+- The clock target is unmeasured on the full design. The fine-timing
+  engine's last figure is a worst setup slack of -317.5 ps on 16 endpoints
+  (engine alone, flat synthesis, on an older tree before the far-path
+  scan), after three attempts on it. Since then every unit but the engine,
+  the history and the channel estimator has met 425 MHz synthesized alone,
+  and so have the engine's metric (+184.7 ps) and decision (+736.9 ps)
+  parts (results table). The engine's new cross-correlation, the history
+  and the channel estimator have not been through the flow. `make synth`
+  of the full design, with the engine now at 298,295 generic cells, was
+  started on this tree and was still in ABC's mapping of its modules after
+  more than an hour, so it has no result yet. The full design has not
+  finished synthesis on this machine.
 - A stream does not search from a plateau's first sample to its decision
   (about 900 samples at 11 Msps with a full job queue). After a tracked
   frame it searches again from the search sample `w + 320 + CP`, so a
@@ -364,11 +354,24 @@ test: the failing tests stay in the suite.
   about 17 kB a cell on the 10,478-cell netlist. The 192 cell models that
   `syn/gates_cells.py` writes from the Liberty functions are proved
   against yosys's reading of the Liberty files.
-- The fine-timing engine (`fmg_fine_timing`) is 298,295 generic cells
-  against its area budget of 250,000 (`syn/area.sh fmg_fine_timing
-  build/area/fmg_fine_timing`). Its cross-correlation (`fmg_ft_xcorr`) is
-  within its own budget of 120,000, at 117,441 cells.
-- The cross-correlation's job leaves little of the 310-cycle job
-  budget: the fine-timing unit test's longest job took 308 cycles, with the
-  far start read from the history, and 309 with other seeds of its random
-  history grants.
+- The generic area misses its budgets in four units, after two attempts on
+  the fine-timing engine (a lag-serial cross-correlation with a smaller
+  metric and NCO lanes, then carry-save trees and squarers): the engine is
+  298,295 cells against 250,000, the channel estimator 105,646 against
+  95,000, the correlator 55,164 against 45,000 and the window reader
+  45,998 against 40,000 (`make area`). The units together are inside their
+  750,000, and the cross-correlation inside its 120,000 at 117,441. Most
+  of what is left is multipliers that every sample or position needs: the
+  metric's 24 (about 53,000 cells) would only go with fewer lanes, which
+  the job's cycle budget cannot absorb, and an NCO lane (13,006 cells, four
+  of them in the snapshot) is mostly its rotation and phase multiplies.
+- The fine-timing job leaves little of its 310-cycle budget: the unit
+  test's longest single job took 308 cycles with the fixed seeds (304 on
+  average in its worst case), and 309 with other seeds of its random
+  history grants. The budget was raised from
+  300 with the cross-correlation change, and `DECISION_LATENCY` stays
+  26,400 with 8 cycles to spare (design notes, "Budget").
+- The cross-correlation's carry-save trees and squarers were checked bit
+  for bit against the adder trees and multipliers they replaced by
+  testbenches that are not kept. The committed tests compare the timing
+  decisions, not the correlation sums.
