@@ -971,8 +971,9 @@ Every unit has a budget of generic cells, and ``make area`` measures all of
 them the same way: yosys ``synth -flatten -noabc`` of the unit alone at the
 default build (32 streams, 16-bit samples), with the RAM macros as black
 boxes (``syn/area.sh``). The budgets are in ``syn/area_budgets.txt``, and the
-target marks every unit over its budget and fails. The figures below are
-from ``make area`` on the tree this file ships with. The count is not the
+target marks every unit over its budget and fails. The figures below were
+measured on this file's RTL, by ``make area`` and, for the fine-timing
+engine after its cross-correlation's last change, by ``syn/area.sh``. The count is not the
 flow's cell count. It maps every adder and multiplier to plain gates, so a
 multiplier counts about a quarter more than under yosys's Booth mapping,
 which the flow uses, but it is fast, repeatable and the same for every unit.
