@@ -320,54 +320,32 @@ The window then slides back two samples, and a word from the first read
 port enters every other pair through a two-word staging register.
 
 A negated tap enters its tree inverted, and the count of inverted taps is
-added back in the last stage, kept apart for each 64-tap half and
-component. Every leaf also enters with its sign bit flipped, which adds
-``2^16`` and makes it an unsigned 17-bit number, so the trees reduce in
-carry-save form with no sign extension. The full adders are plain logic
-(``fmg_ft_xcorr_csa``), and only the halves and the whole sum go through
-carry-propagate adders. Each tree and component takes four stages:
+added back after the sixth level, kept apart for each 64-tap half and
+component. The two halves of every lag, which the far rule needs, and their
+sum are then exact. The trees are registered every two levels (four
+stages), so a stage holds two adds of at most 25 bits. The window is loaded
+from the word that holds the earlier lag of the first pair, so the first
+pair is lags 15 and 14 only when lag 14 starts a word. Otherwise it starts
+one to three lags higher and the lags above 15 are dropped. For example,
+when lag 14 starts on lane 2 of a word, the first pair is lags 17 and 16,
+and both are dropped.
 
-===== ========================================================= =================================
-Stage Work                                                      Longest path
-===== ========================================================= =================================
-1     select and invert the leaves, then reduce each group of   six full-adder levels
-      16 to a sum row and a carry row
-2     reduce the four groups of each half (eight rows) to two   four full-adder levels
-3     add each half's two rows and take back its 64 offsets     one 24-bit add
-4     add the counts to the halves, and both halves and both    two full-adder levels and one
-      counts for the whole sum                                  25-bit add
-===== ========================================================= =================================
-
-The two halves of every lag, which the far rule needs, and their sum are
-then exact. The carry of a full adder is written as a select on ``a ^ b``,
-which the sum needs anyway, because the generic count charges one cell for
-the select against three for the AND-OR form. The window is loaded from the
-word that holds the earlier lag of the first pair, so the first pair is lags
-15 and 14 only when lag 14 starts a word. Otherwise it starts one to three
-lags higher and the lags above 15 are dropped. For example, when lag 14
-starts on lane 2 of a word, the first pair is lags 17 and 16, and both are
-dropped.
-
-Near sums go into a 64-entry store by lag as they leave the trees, and their
-one's-complement magnitudes are ORed into the range that sets the shared
-shift. After the last near pair the trees hold. Sixteen squarers (eight of
-18 bits, which the far halves share, and eight of 16 bits) then give the
-near magnitudes eight lags a cycle, from the first group of eight that holds
-a valid lag (two groups at ``E = 0``, eight at ``E = 48``). A squarer
-(``fmg_ft_xcorr_square``) writes its input as ``x = -s 2^(n-1) + r`` and
-adds the rows of ``r^2 - s r 2^n + s 2^(2n-2)`` through the same carry-save
-reduction and one carry-propagate add. Each cross product of ``r`` enters
-once at twice its weight, so a squarer has about half the partial-product
-bits of a multiplier. The running maximum takes a group's two four-lag
-maxima and ``C`` in one stage of parallel compares, so ``C`` is known five
-cycles after the last group. The stored magnitudes are then scanned eight
-lags a cycle from the same group on, each compared with ``C`` and with
-``C >> ARRIVAL_SHIFT``, until the earliest lag reaching each is found. The six
-neighbour magnitudes follow through one read port, so ``l_pk``, ``l_fa`` and
-their parabolas are ready at most 14 cycles after ``C``, long before the far
-pairs end. A valid mask made from ``E`` at the job start keeps every entry
-outside ``-E`` to 15 (an earlier job's, of any stream) out of the range, the
-maximum, the compares and the neighbours.
+Near sums go into a 64-entry store by lag as they leave the trees, and
+their one's-complement magnitudes are ORed into the range that sets the
+shared shift. After the last near pair the trees hold. Sixteen squarers
+(eight of 18 bits, which the far halves share, and eight of 16 bits) then
+give the near magnitudes eight lags a cycle, from the first group of eight
+that holds a valid lag (two groups at ``E = 0``, eight at ``E = 48``). The
+running maximum takes a group's two four-lag maxima and ``C`` in one stage
+of parallel compares, so ``C`` is known five cycles after the last group.
+The stored magnitudes are then scanned eight lags a cycle from the same
+group on, each compared with ``C`` and with ``C >> ARRIVAL_SHIFT``, until
+the earliest lag reaching each is found. The six neighbour magnitudes follow
+through one read port, so ``l_pk``, ``l_fa`` and their parabolas are ready
+at most 14 cycles after ``C``, long before the far pairs end. A valid mask
+made from ``E`` at the job start keeps every entry outside ``-E`` to 15 (an
+earlier job's, of any stream) out of the range, the maximum, the compares
+and the neighbours.
 
 The trees resume on the far pairs ``2 + G`` cycles after the last near pair
 was issued (``G`` the near groups), so that their squares follow the last
@@ -404,34 +382,15 @@ far pairs, lags ``-E-1`` to ``-R``       88
 trees, squares and far result            8
 ======================================== =========
 
-The unit is 117,441 generic cells and 14,132 flops (``syn/area.sh
-fmg_ft_xcorr build/area/fmg_ft_xcorr``), within its area budget of 120,000
-(``make area``). The window and trees (``fmg_ft_xcorr_tree``) take 61,981 of
-them, against 94,849 when every tree node was a carry-propagate adder
-(``syn/area.sh fmg_ft_xcorr_tree build/area/fmg_ft_xcorr_tree``). The
-carry-save form itself saved 7,076 of those cells, with 1,496 fewer flops
-between stages, inverting the leaves with an XOR rather than a select saved
-9,088, and the select-form carry 16,704. The stores, squarers, near search
-and far result (``fmg_ft_xcorr_search``) take 54,665, against 72,585 with
-the squarers written as products. The two scans the unit replaced took
-812,817 (138,212 near and 674,605 far). The whole engine is 298,295 cells
-and 31,656 flops (``syn/area.sh fmg_fine_timing
-build/area/fmg_fine_timing``), and 316,215 with the new trees and the
-squarers still written as products. It is still above its area budget of
-250,000.
-
-Moving the trees' first level into the window does not pay, by a count of
-the logic (it was not built). Tree B pairs its taps on window positions
-``2j`` and ``2j + 1`` and tree A on ``2j + 1`` and ``2j + 2``. The window
-slides by two, so both alignments stay in place and every position would
-have to keep its pair with the next sample. The two taps of a pair can
-select different forms (the sum for one, the difference for the other), so
-a pair needs one of eight values, the sum or difference of the first sample
-plus or minus the sum or difference of the second, and not four. That is
-144 window bits a position against 34, about 28,000 more cells in window
-flops and their load selects, and an eight-way select for each pair leaf
-adds about 19,000 more. It would save only half of the trees' full adders,
-about 13,000 cells.
+The unit is 168,189 generic cells and 15,628 flops
+(``syn/area.sh fmg_ft_xcorr build/area/fmg_ft_xcorr``). The window and
+trees (``fmg_ft_xcorr_tree``) take 94,849 of them, and the stores,
+squarers, near search and far result (``fmg_ft_xcorr_search``) 72,585. The
+two scans it replaced took 812,817 (138,212 near and 674,605 far), and the
+whole engine is now 401,886 cells and 36,290 flops
+(``syn/area.sh fmg_fine_timing build/area/fmg_fine_timing``). The unit is
+still above its area budget of 120,000 (``make area``). The tree adders
+(about 60,000) and the sixteen squarers (about 30,000) are most of it.
 
 A far placement needs the input time of sample ``F``, which lies before the
 span. The engine reads the one history column that holds ``F`` through the
@@ -972,8 +931,7 @@ them the same way: yosys ``synth -flatten -noabc`` of the unit alone at the
 default build (32 streams, 16-bit samples), with the RAM macros as black
 boxes (``syn/area.sh``). The budgets are in ``syn/area_budgets.txt``, and the
 target marks every unit over its budget and fails. The figures below were
-measured on this file's RTL, by ``make area`` and, for the fine-timing
-engine after its cross-correlation's last change, by ``syn/area.sh``. The count is not the
+measured on this file's RTL by ``make area``. The count is not the
 flow's cell count. It maps every adder and multiplier to plain gates, so a
 multiplier counts about a quarter more than under yosys's Booth mapping,
 which the flow uses, but it is fast, repeatable and the same for every unit.
@@ -986,17 +944,17 @@ Unit                   Cells     Flops    Budget    Before the area work
 ``fmg_history``        49,811    8,119    50,000    49,811
 ``fmg_correlator``     55,164    3,855    45,000    76,102
 ``fmg_cfo``            15,946    2,144    19,000    18,178
-``fmg_fine_timing``    298,295   31,656   250,000   1,040,408
+``fmg_fine_timing``    349,152   33,152   250,000   1,040,408
 ``fmg_win_reader``     45,998    6,575    40,000    50,954
 ``fmg_fft``            44,963    7,803    45,000    44,963
 ``fmg_chan_est``       105,646   11,708   95,000    141,862
 ``fmg_out_buf``        32,790    6,403    34,000    33,014
 ``fmg_regs``           37,750    5,497    40,000    120,851
 ``fmg_ref_ram``        50        1        100       50
-units together         708,782            750,000   1,598,669
+units together         759,639            750,000   1,598,669
 ====================== ========= ======== ========= =====================
 
-Inside the fine-timing engine the cross-correlation is 117,441 cells
+Inside the fine-timing engine the cross-correlation is 168,189 cells
 (budget 120,000), the metric 97,923 (70,000) and the snapshot with its four
 NCO lanes 70,075 (30,000). An NCO lane is 13,006 cells against a budget of
 5,000, because most of it is multipliers. The units over their

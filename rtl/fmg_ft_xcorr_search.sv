@@ -107,8 +107,6 @@ module fmg_ft_xcorr_search
   square_tag_t                 tag_q3;
   logic signed [ SCALED_W-1:0] scaled_q1        [  LANES];
   logic signed [   NEAR_W-1:0] scaled_high_q1   [  LANES];
-  logic        [ SQUARE_W-1:0] square           [  LANES];
-  logic        [ 2*NEAR_W-1:0] square_high      [  LANES];
   logic        [ SQUARE_W-1:0] square_q2        [  LANES];
   logic        [ 2*NEAR_W-1:0] square_high_q2   [  LANES];
   logic        [ SQUARE_W-1:0] lane_q3          [  LANES];
@@ -251,22 +249,6 @@ module fmg_ft_xcorr_search
     end
   endfunction
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_square
-    fmg_ft_xcorr_square #(
-        .WIDTH(SCALED_W)
-    ) u_square (
-        .value (scaled_q1[lane]),
-        .square(square[lane])
-    );
-
-    fmg_ft_xcorr_square #(
-        .WIDTH(NEAR_W)
-    ) u_square_high (
-        .value (scaled_high_q1[lane]),
-        .square(square_high[lane])
-    );
-  end
-
   // Scaling, squares and lane sums
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -328,8 +310,8 @@ module fmg_ft_xcorr_search
       if (valid_q1) begin
         tag_q2 <= tag_q1;
         for (int index = 0; index < LANES; index++) begin
-          square_q2[index]      <= square[index];
-          square_high_q2[index] <= square_high[index];
+          square_q2[index]      <= scaled_q1[index] * scaled_q1[index];
+          square_high_q2[index] <= scaled_high_q1[index] * scaled_high_q1[index];
         end
       end
       if (valid_q2) begin

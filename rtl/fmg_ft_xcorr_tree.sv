@@ -3,9 +3,9 @@
 // The window keeps 132 clean samples as sum and difference, lowest first.
 // Tree B adds taps 0 to 127 over positions 0 to 127 and tree A over
 // positions 1 to 128, so one issue gives the lag of window position 1 and
-// the one before it. Each tree is a carry-save reduction down to a sum and a
-// carry row for each 64-tap half, and only the halves and the whole sum use
-// carry-propagate adders. The window then slides back two samples.
+// the one before it. Negated taps enter inverted, and the count of them in
+// each 64-tap half is added back at the sixth level, so halves and sums are
+// exact. The window then slides back two samples.
 module fmg_ft_xcorr_tree
   import fmg_pkg::*;
   import fmg_ft_pkg::*;
@@ -32,28 +32,14 @@ module fmg_ft_xcorr_tree
 );
 
   localparam int unsigned LEAF_W = SAMPLE_W_MAX + 1;
-  localparam int unsigned GROUP_TAPS = 16;
-  localparam int unsigned GROUPS = TAPS / GROUP_TAPS;
-  localparam int unsigned HALF_GROUPS = FAR_HALF / GROUP_TAPS;
-  localparam int unsigned GROUP_W = LEAF_W + $clog2(GROUP_TAPS);
-  localparam int unsigned HALF_W = LEAF_W + $clog2(FAR_HALF);
+  localparam int unsigned Q1_W = LEAF_W + 2;
+  localparam int unsigned Q2_W = LEAF_W + 4;
+  localparam int unsigned Q3_W = LEAF_W + 6;
+  localparam int unsigned Q1_N = TAPS / 4;
+  localparam int unsigned Q2_N = TAPS / 16;
   localparam int unsigned HALVES = 2;
   localparam int unsigned SLOTS = 2;
-  localparam int unsigned COMPONENTS = 2;
   localparam int unsigned COUNT_W = $clog2(FAR_HALF) + 1;
-  // Leaves enter offset by 2^16 to keep the rows unsigned, so a half takes
-  // 64 of those offsets back
-  localparam logic [XHALF_W-1:0] HALF_BIAS = XHALF_W'(-(longint'(FAR_HALF) << SAMPLE_W_MAX));
-
-  typedef struct packed {
-    logic [GROUP_W-1:0] sum;
-    logic [GROUP_W-1:0] carry;
-  } group_rows_t;
-
-  typedef struct packed {
-    logic [HALF_W-1:0] sum;
-    logic [HALF_W-1:0] carry;
-  } half_rows_t;
 
   // Slot 0 is the later lag (tree A), slot 1 the one before (tree B)
   logic        [     TAPS-1:0] sign_re_q;
@@ -68,13 +54,12 @@ module fmg_ft_xcorr_tree
 
   logic        [          3:1] valid_q;
   xtag_t                       tag_q        [    3:1];
-  // Component 0 is the real part, 1 the imaginary part
-  logic        [   LEAF_W-1:0] leaf         [  SLOTS] [COMPONENTS] [  TAPS];
-  group_rows_t                 group_rows   [  SLOTS] [COMPONENTS] [GROUPS];
-  group_rows_t                 group_q1     [  SLOTS] [COMPONENTS] [GROUPS];
-  half_rows_t                  half_rows    [  SLOTS] [COMPONENTS] [HALVES];
-  half_rows_t                  half_q2      [  SLOTS] [COMPONENTS] [HALVES];
-  xhalf_t                      half_q3      [  SLOTS] [    HALVES];
+  logic signed [     Q1_W-1:0] re_q1        [  SLOTS] [  Q1_N];
+  logic signed [     Q1_W-1:0] im_q1        [  SLOTS] [  Q1_N];
+  logic signed [     Q2_W-1:0] re_q2        [  SLOTS] [  Q2_N];
+  logic signed [     Q2_W-1:0] im_q2        [  SLOTS] [  Q2_N];
+  logic signed [     Q3_W-1:0] re_q3        [  SLOTS] [HALVES];
+  logic signed [     Q3_W-1:0] im_q3        [  SLOTS] [HALVES];
 
   // Signs and their negation counts, fixed for the job
   always_ff @(posedge clk or negedge rst_n) begin
@@ -144,116 +129,106 @@ module fmg_ft_xcorr_tree
     end
   end
 
-  // Tap of a sample: x s = a X + j (-b) Y, X and Y the sum or the difference.
-  // A negated tap is inverted, and the count of them is added back per half
-  // at the last stage. The sign bit is flipped too, which offsets every leaf
-  // by 2^16 and keeps the rows unsigned.
-  function automatic logic [LEAF_W-1:0] leaf_re(half_t sample, logic negative_re,
-                                                logic negative_im);
-    logic [LEAF_W-1:0] value;
+  // Tap of a sample: x s = a X + j (-b) Y, X and Y the sum or the difference
+  function automatic logic signed [LEAF_W-1:0] leaf_re(half_t sample, logic negative_re,
+                                                       logic negative_im);
+    logic signed [LEAF_W-1:0] value;
     value = (negative_re == negative_im) ? sample.sum : sample.diff;
-    return value ^ {!negative_re, {(LEAF_W - 1) {negative_re}}};
+    return negative_re ? ~value : value;
   endfunction
 
-  function automatic logic [LEAF_W-1:0] leaf_im(half_t sample, logic negative_re,
-                                                logic negative_im);
-    logic [LEAF_W-1:0] value;
+  function automatic logic signed [LEAF_W-1:0] leaf_im(half_t sample, logic negative_re,
+                                                       logic negative_im);
+    logic signed [LEAF_W-1:0] value;
     value = (negative_re == negative_im) ? sample.diff : sample.sum;
-    return value ^ {negative_im, {(LEAF_W - 1) {!negative_im}}};
+    return negative_im ? value : ~value;
   endfunction
 
-  always_comb begin
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      for (int tap = 0; tap < TAPS; tap++) begin
-        leaf[slot][0][tap] = leaf_re(window_q[tap+1-slot], sign_re_q[tap], sign_im_q[tap]);
-        leaf[slot][1][tap] = leaf_im(window_q[tap+1-slot], sign_re_q[tap], sign_im_q[tap]);
-      end
-    end
-  end
-
-  // Groups of 16 leaves to two rows
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
-    for (genvar component = 0; component < COMPONENTS; component++) begin : g_component
-      for (genvar group = 0; group < GROUPS; group++) begin : g_group
-        logic [GROUP_TAPS-1:0][GROUP_W-1:0] rows;
-        for (genvar unit = 0; unit < GROUP_TAPS; unit++) begin : g_leaf
-          assign rows[unit] = GROUP_W'(leaf[slot][component][GROUP_TAPS*group+unit]);
-        end
-        fmg_ft_xcorr_csa #(
-            .ROWS (GROUP_TAPS),
-            .WIDTH(GROUP_W)
-        ) u_group (
-            .rows (rows),
-            .sum  (group_rows[slot][component][group].sum),
-            .carry(group_rows[slot][component][group].carry)
-        );
-      end
-
-      // Four groups' rows to two for each half
-      for (genvar half = 0; half < HALVES; half++) begin : g_half
-        logic [2*HALF_GROUPS-1:0][HALF_W-1:0] rows;
-        for (genvar group = 0; group < HALF_GROUPS; group++) begin : g_rows
-          assign rows[2*group] = HALF_W'(group_q1[slot][component][HALF_GROUPS*half+group].sum);
-          assign rows[2*group+1] = HALF_W'(group_q1[slot][component][HALF_GROUPS*half+group].carry);
-        end
-        fmg_ft_xcorr_csa #(
-            .ROWS (2 * HALF_GROUPS),
-            .WIDTH(HALF_W)
-        ) u_half (
-            .rows (rows),
-            .sum  (half_rows[slot][component][half].sum),
-            .carry(half_rows[slot][component][half].carry)
-        );
-      end
-    end
-  end
-
-  // Group and half rows
+  // Tree levels one and two
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      group_q1 <= '{default: '0};
-      half_q2  <= '{default: '0};
-    end else begin
-      if (issue) begin
-        group_q1 <= group_rows;
-      end
-      if (valid_q[1]) begin
-        half_q2 <= half_rows;
-      end
-    end
-  end
-
-  // Halves less their negation counts
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      half_q3 <= '{default: '0};
-    end else if (valid_q[2]) begin
+      re_q1 <= '{default: '{default: '0}};
+      im_q1 <= '{default: '{default: '0}};
+    end else if (issue) begin
       for (int slot = 0; slot < SLOTS; slot++) begin
-        for (int half = 0; half < HALVES; half++) begin
-          half_q3[slot][half].re <= XHALF_W'(half_q2[slot][0][half].sum) +
-              XHALF_W'(half_q2[slot][0][half].carry) + HALF_BIAS;
-          half_q3[slot][half].im <= XHALF_W'(half_q2[slot][1][half].sum) +
-              XHALF_W'(half_q2[slot][1][half].carry) + HALF_BIAS;
+        for (int group = 0; group < Q1_N; group++) begin
+          logic signed [Q1_W-1:0] re_sum;
+          logic signed [Q1_W-1:0] im_sum;
+          re_sum = '0;
+          im_sum = '0;
+          for (int unit = 0; unit < 4; unit++) begin
+            int tap;
+            tap = 4 * group + unit;
+            re_sum = re_sum + Q1_W'(leaf_re(window_q[tap+1-slot], sign_re_q[tap], sign_im_q[tap]));
+            im_sum = im_sum + Q1_W'(leaf_im(window_q[tap+1-slot], sign_re_q[tap], sign_im_q[tap]));
+          end
+          re_q1[slot][group] <= re_sum;
+          im_q1[slot][group] <= im_sum;
         end
       end
     end
   end
 
-  // Counts into the halves, and the whole sum beside them rather than after
+  // Levels three to six, two a stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      re_q2 <= '{default: '{default: '0}};
+      im_q2 <= '{default: '{default: '0}};
+      re_q3 <= '{default: '{default: '0}};
+      im_q3 <= '{default: '{default: '0}};
+    end else begin
+      if (valid_q[1]) begin
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          for (int group = 0; group < Q2_N; group++) begin
+            logic signed [Q2_W-1:0] re_sum;
+            logic signed [Q2_W-1:0] im_sum;
+            re_sum = '0;
+            im_sum = '0;
+            for (int unit = 0; unit < 4; unit++) begin
+              re_sum = re_sum + Q2_W'(re_q1[slot][4*group+unit]);
+              im_sum = im_sum + Q2_W'(im_q1[slot][4*group+unit]);
+            end
+            re_q2[slot][group] <= re_sum;
+            im_q2[slot][group] <= im_sum;
+          end
+        end
+      end
+      if (valid_q[2]) begin
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          for (int half = 0; half < HALVES; half++) begin
+            logic signed [Q3_W-1:0] re_sum;
+            logic signed [Q3_W-1:0] im_sum;
+            re_sum = '0;
+            im_sum = '0;
+            for (int unit = 0; unit < 4; unit++) begin
+              re_sum = re_sum + Q3_W'(re_q2[slot][4*half+unit]);
+              im_sum = im_sum + Q3_W'(im_q2[slot][4*half+unit]);
+            end
+            re_q3[slot][half] <= re_sum;
+            im_q3[slot][half] <= im_sum;
+          end
+        end
+      end
+    end
+  end
+
+  // Negation counts into the halves, and the whole sum
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       total_q4 <= '0;
       half_q4  <= '0;
     end else if (valid_q[3]) begin
       for (int slot = 0; slot < SLOTS; slot++) begin
+        logic signed [XHALF_W-1:0] re_half[HALVES];
+        logic signed [XHALF_W-1:0] im_half[HALVES];
         for (int half = 0; half < HALVES; half++) begin
-          half_q4[slot][half].re <= half_q3[slot][half].re + XHALF_W'(count_re_q[half]);
-          half_q4[slot][half].im <= half_q3[slot][half].im + XHALF_W'(count_im_q[half]);
+          re_half[half] = XHALF_W'(re_q3[slot][half]) + XHALF_W'(count_re_q[half]);
+          im_half[half] = XHALF_W'(im_q3[slot][half]) + XHALF_W'(count_im_q[half]);
+          half_q4[slot][half].re <= re_half[half];
+          half_q4[slot][half].im <= im_half[half];
         end
-        total_q4[slot].re <= XACC_W'(half_q3[slot][0].re) + XACC_W'(half_q3[slot][1].re) +
-            XACC_W'(count_re_q[0]) + XACC_W'(count_re_q[1]);
-        total_q4[slot].im <= XACC_W'(half_q3[slot][0].im) + XACC_W'(half_q3[slot][1].im) +
-            XACC_W'(count_im_q[0]) + XACC_W'(count_im_q[1]);
+        total_q4[slot].re <= XACC_W'(re_half[0]) + XACC_W'(re_half[1]);
+        total_q4[slot].im <= XACC_W'(im_half[0]) + XACC_W'(im_half[1]);
       end
     end
   end

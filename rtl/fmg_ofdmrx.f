@@ -27,9 +27,7 @@ rtl/fmg_ft_queue.sv
 rtl/fmg_ft_ref.sv
 rtl/fmg_ft_snapshot.sv
 rtl/fmg_ft_xcorr.sv
-rtl/fmg_ft_xcorr_csa.sv
 rtl/fmg_ft_xcorr_search.sv
-rtl/fmg_ft_xcorr_square.sv
 rtl/fmg_ft_xcorr_tree.sv
 rtl/fmg_history.sv
 rtl/fmg_ingress.sv

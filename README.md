@@ -11,7 +11,7 @@ follows it with the area work on every large unit: the fine-timing engine's
 near and far scans are one lag-serial cross-correlation, the register
 file's counters live in a RAM, and the correlator, channel estimator,
 metric and NCO lanes share or narrow their arithmetic, every result
-bit-identical. The units together went from 1,598,669 to 708,782 generic
+bit-identical. The units together went from 1,598,669 to 759,639 generic
 cells. Sign-off (layouts, gate-level checks on the flow's netlist and the
 stated-length target runs) has not been repeated on this tree, so it is
 not a release. The known issues list the targets it misses with their best
@@ -113,7 +113,7 @@ mutant and CI figures come from `.ci/run` on the final tree.
 | Line and branch coverage | 90% each | 98.5% lines (648 of 658), 99.0% branches (1,269 of 1,282), 55 of 55 cover points, over the 1- and 8-stream builds | `make coverage` |
 | Formal proofs | pass | 17 of 17 proofs and their four concurrent-SVA simulations (bounds in `formal/README.rst`). The two `est_busy` and three `pilot_finish` tasks added since, and the `pilot_busy` and `est_busy` tasks after their busy copies took the tracker's CORDIC count term, pass on their own. `make formal` has not been run with them | `make formal`, `sby -f formal/pilot_finish/pilot_finish.sby count prove cover` and likewise for the other two |
 | Mutants | all killed, at most two waived | 54 killed, 1 waived with its reason, 3 proved equivalent (m40 by `formal/pilot_busy`, m06 by `formal/est_busy`, m53 by `formal/pilot_finish`) and 1 whose line is gone (m11), of 59 rows (deliberate test bugs on copies, `dv/mutants/table.rst`). The kills come from `make mutants` and from runs of the rows added since, m57 and m58 after their new test cases (the estimator test's low-noise frames, the pilot test's drift step). Run alone, m06 and m53 survive their tests | `make mutants`, `MUTANT_JOBS=1 dv/mutants/run.sh m53 m57 m58` |
-| Generic area of the default build | units together under 750,000 cells, each unit under its budget | 708,782 cells for the units together (1,598,669 before the area work). Four units over their budgets, the fine-timing engine at 298,295 against 250,000 (Area by unit) | `make area` |
+| Generic area of the default build | units together under 750,000 cells, each unit under its budget | missed: 759,639 cells for the units together (1,598,669 before the area work). Four units over their budgets, the fine-timing engine at 349,152 against 250,000 (Area by unit) | `make area` |
 | Clock at the ASAP7 slow corner, after synthesis | 425 MHz (2,353 ps), no negative slack | missed or unmeasured (known issues). Ten units and two parts of the fine-timing engine synthesized alone meet it, the worst with +184.7 ps (`fmg_ft_metric`) (Synthesis by unit). The fine-timing engine's best figure is a worst setup slack of -317.5 ps on 16 endpoints, on an older tree before the far-path scan. The full design, the engine, the history and the channel estimator did not finish synthesis here | `make synth SYN_TOP=<unit>`; the engine's figure from the flow's `synth` step with `DESIGN_NAME=fmg_fine_timing`, timed by `syn/synth_timing.tcl` |
 | Layout, `fmg_ingress` at 32 streams | every net routed, no DRC, no negative slack | 2,065 cells, routed with 0 DRC violations, worst setup slack +1,313 ps, worst hold slack +0.8 ps (worst over the slow and fast corners) | `make pnr PNR_TOP=fmg_ingress PNR_PARAMS="NUM_STREAMS 32" PNR_VARIANT=pnr_ingress_s32` |
 | Layouts of small units | every net routed, no DRC, no negative slack | `fmg_ref_ram` 103 cells, setup +1,488 ps, hold +35.2 ps. One FFT SDF stage (DELAY 128) 748 cells, +1,252 / +17.0 ps. `fmg_ft_queue` 98 cells, +1,497 / +7.6 ps. `fmg_fft_reorder` 749 cells, +1,259 / +20.8 ps. `fmg_out_buf` at 8 streams 10,478 cells (15,201 placed, 12 macros, 153 minutes of flow), +392.1 / +2.0 ps. All routed with 0 DRC on commit 19ca627. `fmg_cfo` 21,942 cells (26,821 placed, 10 macros, 4,270 um2, 43.9% utilization, 133 minutes of flow), +1,169.1 / +34.2 ps, on commit bdab017. The slack is the worst over the slow and fast corners | `make pnr PNR_TOP=fmg_ref_ram PNR_PARAMS="" PNR_VARIANT=pnr_ref_ram CORE_UTILIZATION=20`, and likewise `PNR_TOP=fmg_fft_sdf_stage PNR_PARAMS="DELAY 128 IN_W 19 MINUS_J 0"`, `PNR_TOP=fmg_ft_queue`, `PNR_TOP=fmg_fft_reorder` `PNR_TOP=fmg_out_buf PNR_PARAMS="NUM_STREAMS 8"` and `PNR_TOP=fmg_cfo PNR_PARAMS="" PNR_VARIANT=pnr_cfo` |
@@ -202,8 +202,9 @@ in each case in the flow's last synthesis step.
 as black boxes) and compares them with `syn/area_budgets.txt`. Each unit's
 count beside its budget, and what was done to reach it, is in
 `doc/design.rst` ("Area budgets" and each unit's section). The units
-together are 708,782 cells against a budget of 750,000. Over their
-budgets are the fine-timing engine (298,295 against 250,000, with its
+together are 759,639 cells against a budget of 750,000. Over their
+budgets are the fine-timing engine (349,152 against 250,000, with its
+cross-correlation at 168,189 against 120,000, with its
 metric at 97,923 and its snapshot at 70,075), the channel estimator
 (105,646 against 95,000), the correlator (55,164 against 45,000) and the
 window reader (45,998 against 40,000), so `make area` fails. The widths of
@@ -249,7 +250,7 @@ test: the failing tests stay in the suite.
   and so have the engine's metric (+184.7 ps) and decision (+736.9 ps)
   parts (results table). The engine's new cross-correlation, the history
   and the channel estimator have not been through the flow. `make synth`
-  of the full design, with the engine now at 298,295 generic cells, was
+  of the full design, with the engine now at 349,152 generic cells, was
   started on this tree and was still in ABC's mapping of its modules after
   more than an hour, so it has no result yet. The full design has not
   finished synthesis on this machine.
@@ -357,10 +358,16 @@ test: the failing tests stay in the suite.
 - The generic area misses its budgets in four units, after two attempts on
   the fine-timing engine (a lag-serial cross-correlation with a smaller
   metric and NCO lanes, then carry-save trees and squarers): the engine is
-  298,295 cells against 250,000, the channel estimator 105,646 against
-  95,000, the correlator 55,164 against 45,000 and the window reader
-  45,998 against 40,000 (`make area`). The units together are inside their
-  750,000, and the cross-correlation inside its 120,000 at 117,441. Most
+  349,152 cells against 250,000 (its cross-correlation 168,189 against
+  120,000), the channel estimator 105,646 against 95,000, the correlator
+  55,164 against 45,000 and the window reader 45,998 against 40,000
+  (`make area`), and the units together are 759,639 against 750,000. The
+  second attempt, carry-save trees written as full adders with the carry
+  as a select and squarers built from their partial products, brought the
+  cross-correlation to 117,441 cells and the units together to 708,782,
+  bit for bit the same, but it made the fine-timing unit test about three
+  times slower and the top-level suite ran past its 30-minute limit, so it
+  is not in the tree. Most
   of what is left is multipliers that every sample or position needs: the
   metric's 24 (about 53,000 cells) would only go with fewer lanes, which
   the job's cycle budget cannot absorb, and an NCO lane (13,006 cells, four
@@ -371,7 +378,3 @@ test: the failing tests stay in the suite.
   history grants. The budget was raised from
   300 with the cross-correlation change, and `DECISION_LATENCY` stays
   26,400 with 8 cycles to spare (design notes, "Budget").
-- The cross-correlation's carry-save trees and squarers were checked bit
-  for bit against the adder trees and multipliers they replaced by
-  testbenches that are not kept. The committed tests compare the timing
-  decisions, not the correlation sums.
