@@ -387,8 +387,8 @@ The unit is 168,189 generic cells and 15,628 flops
 trees (``fmg_ft_xcorr_tree``) take 94,849 of them, and the stores,
 squarers, near search and far result (``fmg_ft_xcorr_search``) 72,585. The
 two scans it replaced took 812,817 (138,212 near and 674,605 far), and the
-whole engine is now 401,886 cells and 36,290 flops
-(``syn/area.sh fmg_fine_timing build/area/fmg_fine_timing``). The unit is
+whole engine, with the smaller metric and NCO lanes, is now 349,152 cells
+and 33,152 flops (``make area``). The unit is
 still above its area budget of 120,000 (``make area``). The tree adders
 (about 60,000) and the sixteen squarers (about 30,000) are most of it.
 
