@@ -108,8 +108,7 @@ mutant and CI figures come from `.ci/run` on the final tree.
 | Residual CFO, 10 dB | at most 2% of the spacing | SUI-3: RMS 0.429%, 99.9th percentile 2.11%, worst 3.04% over 7,980 frames. Mobile SUI-3: RMS 0.508%, 99.9th percentile 2.24%, worst 3.05% over 7,974 frames. Design and model alike. Missed per frame (known issues) | the two runs above |
 | Equalized-carrier error by level, SUI-1, 30 dB | within 64 LSB RMS and 256 LSB peak | worst record RMS and peak at 0, -9, -18, -27, -36, -45, -54 and -63 dB: 12.6/50, 10.0/34, 11.4/59, 9.1/37, 12.0/38, 15.8/115, 10.8/38 and 9.3/39 LSB. Frames were found at every level, so the sweep did not reach a level where detection stops | `make -C dv/tb test TESTS=level_sweep` |
 | Dropped samples, 32 streams at 11 Msps | none over 200 frames each | none: 32 streams at 11 Msps, 200 frames each (1,056-sample frames of preamble, FCH and one symbol at a 1/32 prefix, gaps of 700 to 763 samples), 6,400 of 6,400 frames found and matched | `dv/tb/targets.sh target_nodrop 0 9 3` |
-| Tests | all pass | 91 passed, 0 failed, no known failures | `make test` |
-| Tests added since | all pass | `unit_ram` (RAM wrappers with macros against the behavioural models): 2 passed in 34 s with 2 jobs. `unit_pilot` (pilot tracker busy, and the drift step and frac of 400 windows against the exact pair angle, mean step error 0.147 LSB, peak 1.485 LSB): passes. `make test` has not been run on this tree | `TEST_JOBS=2 scripts/run_tests.sh unit_ram`, `dv/unit/pilot/run.sh` |
+| Tests | all pass | 98 passed, 0 failed, no known failures, on commit ef1e0f8, whose RTL is this tree's. The unit tests changed after it (the channel estimator's low-noise frames, the pilot tracker's drift step) pass on their own | `make test`, `dv/unit/sym/run.sh`, `dv/unit/pilot/run.sh` |
 | Line and branch coverage | 90% each | 98.5% lines (648 of 658), 99.0% branches (1,269 of 1,282), 55 of 55 cover points, over the 1- and 8-stream builds | `make coverage` |
 | Formal proofs | pass | 17 of 17 proofs and their four concurrent-SVA simulations (bounds in `formal/README.rst`). The two `est_busy` and three `pilot_finish` tasks added since, and the `pilot_busy` and `est_busy` tasks after their busy copies took the tracker's CORDIC count term, pass on their own. `make formal` has not been run with them | `make formal`, `sby -f formal/pilot_finish/pilot_finish.sby count prove cover` and likewise for the other two |
 | Mutants | all killed, at most two waived | 54 killed, 1 waived with its reason, 3 proved equivalent (m40 by `formal/pilot_busy`, m06 by `formal/est_busy`, m53 by `formal/pilot_finish`) and 1 whose line is gone (m11), of 59 rows (deliberate test bugs on copies, `dv/mutants/table.rst`). The kills come from `make mutants` and from runs of the rows added since, m57 and m58 after their new test cases (the estimator test's low-noise frames, the pilot test's drift step). Run alone, m06 and m53 survive their tests | `make mutants`, `MUTANT_JOBS=1 dv/mutants/run.sh m53 m57 m58` |
@@ -120,7 +119,7 @@ mutant and CI figures come from `.ci/run` on the final tree.
 | RTL with the ASAP7 macro models | passes | `single_smoke` (1 stream) and `aligned32` (32 streams) pass, after the RAM wrapper lost its read hold in the history and reorder banks | `make gates-macros`, `make gates-macros GATES_STREAMS=32 GATES_TEST=aligned32` |
 | Simulation speed | | 10,000 to 19,000 cycles/s a run with five runs side by side on a loaded 8-core machine | `make -C dv/tb test` (`build/tb/results.txt`) |
 | Target run time | | `target_sui3` and `target_mobile`, 40 parts (8,000 frames) each, side by side with 4 jobs each, in about 100 minutes, and `target_nodrop` 10 parts in 13 minutes with 3 jobs, on the shared 8-core machine | `dv/tb/targets.sh` |
-| CI time | half an hour | 23 minutes on this 8-core machine with one layout running beside it | `.ci/run` |
+| CI time | half an hour | 23 minutes for release 1.0, not measured on this tree | `.ci/run` |
 
 ### Synthesis by unit
 
