@@ -110,7 +110,7 @@ mutant and CI figures come from `.ci/run` on the final tree.
 | Dropped samples, 32 streams at 11 Msps | none over 200 frames each | none: 32 streams at 11 Msps, 200 frames each (1,056-sample frames of preamble, FCH and one symbol at a 1/32 prefix, gaps of 700 to 763 samples), 6,400 of 6,400 frames found and matched | `dv/tb/targets.sh target_nodrop 0 9 3` |
 | Tests | all pass | 98 passed, 0 failed, no known failures, on commit ef1e0f8, whose RTL is this tree's. The unit tests changed after it (the channel estimator's low-noise frames, the pilot tracker's drift step) pass on their own | `make test`, `dv/unit/sym/run.sh`, `dv/unit/pilot/run.sh` |
 | Line and branch coverage | 90% each | 98.5% lines (648 of 658), 99.0% branches (1,269 of 1,282), 55 of 55 cover points, over the 1- and 8-stream builds | `make coverage` |
-| Formal proofs | pass | 17 of 17 proofs and their four concurrent-SVA simulations (bounds in `formal/README.rst`). The two `est_busy` and three `pilot_finish` tasks added since, and the `pilot_busy` and `est_busy` tasks after their busy copies took the tracker's CORDIC count term, pass on their own. `make formal` has not been run with them | `make formal`, `sby -f formal/pilot_finish/pilot_finish.sby count prove cover` and likewise for the other two |
+| Formal proofs | pass | 22 of 22 proofs and their four concurrent-SVA simulations (bounds in `formal/README.rst`), on this tree | `make formal` |
 | Mutants | all killed, at most two waived | 54 killed, 1 waived with its reason, 3 proved equivalent (m40 by `formal/pilot_busy`, m06 by `formal/est_busy`, m53 by `formal/pilot_finish`) and 1 whose line is gone (m11), of 59 rows (deliberate test bugs on copies, `dv/mutants/table.rst`). The kills come from `make mutants` and from runs of the rows added since, m57 and m58 after their new test cases (the estimator test's low-noise frames, the pilot test's drift step). Run alone, m06 and m53 survive their tests | `make mutants`, `MUTANT_JOBS=1 dv/mutants/run.sh m53 m57 m58` |
 | Generic area of the default build | units together under 750,000 cells, each unit under its budget | missed: 759,639 cells for the units together (1,598,669 before the area work). Four units over their budgets, the fine-timing engine at 349,152 against 250,000 (Area by unit) | `make area` |
 | Clock at the ASAP7 slow corner, after synthesis | 425 MHz (2,353 ps), no negative slack | missed or unmeasured (known issues). Ten units and two parts of the fine-timing engine synthesized alone meet it, the worst with +184.7 ps (`fmg_ft_metric`) (Synthesis by unit). The fine-timing engine's best figure is a worst setup slack of -317.5 ps on 16 endpoints, on an older tree before the far-path scan. The full design, the engine, the history and the channel estimator did not finish synthesis here | `make synth SYN_TOP=<unit>`; the engine's figure from the flow's `synth` step with `DESIGN_NAME=fmg_fine_timing`, timed by `syn/synth_timing.tcl` |
