@@ -113,7 +113,7 @@ mutant and CI figures come from `.ci/run` on the final tree.
 | Formal proofs | pass | 22 of 22 proofs and their four concurrent-SVA simulations (bounds in `formal/README.rst`), on this tree | `make formal` |
 | Mutants | all killed, at most two waived | 54 killed, 1 waived with its reason, 3 proved equivalent (m40 by `formal/pilot_busy`, m06 by `formal/est_busy`, m53 by `formal/pilot_finish`) and 1 whose line is gone (m11), of 59 rows (deliberate test bugs on copies, `dv/mutants/table.rst`). The kills come from `make mutants` and from runs of the rows added since, m57 and m58 after their new test cases (the estimator test's low-noise frames, the pilot test's drift step). Run alone, m06 and m53 survive their tests | `make mutants`, `MUTANT_JOBS=1 dv/mutants/run.sh m53 m57 m58` |
 | Generic area of the default build | units together under 750,000 cells, each unit under its budget | missed: 759,639 cells for the units together (1,598,669 before the area work). Four units over their budgets, the fine-timing engine at 349,152 against 250,000 (Area by unit) | `make area` |
-| Clock at the ASAP7 slow corner, after synthesis | 425 MHz (2,353 ps), no negative slack | missed or unmeasured (known issues). Ten units and two parts of the fine-timing engine synthesized alone meet it, the worst with +184.7 ps (`fmg_ft_metric`) (Synthesis by unit). The fine-timing engine's best figure is a worst setup slack of -317.5 ps on 16 endpoints, on an older tree before the far-path scan. The full design, the engine, the history and the channel estimator did not finish synthesis here | `make synth SYN_TOP=<unit>`; the engine's figure from the flow's `synth` step with `DESIGN_NAME=fmg_fine_timing`, timed by `syn/synth_timing.tcl` |
+| Clock at the ASAP7 slow corner, after synthesis | 425 MHz (2,353 ps), no negative slack | met: the full default build (32 streams, 16 bits) has a worst setup slack of +164.1 ps at the slow corner and no failing endpoint, 952,442 cells, 95,048 flops, 271 RAM macros, 284,628 um2. Worst hold slack at the fast corner -2.0 ps before layout (known issues). The run took 2 hours 4 minutes and 3.1 GB on the loaded machine, on this tree's RTL (commit e13c1f7) | `make synth` |
 | Layout, `fmg_ingress` at 32 streams | every net routed, no DRC, no negative slack | 2,065 cells, routed with 0 DRC violations, worst setup slack +1,313 ps, worst hold slack +0.8 ps (worst over the slow and fast corners) | `make pnr PNR_TOP=fmg_ingress PNR_PARAMS="NUM_STREAMS 32" PNR_VARIANT=pnr_ingress_s32` |
 | Layouts of small units | every net routed, no DRC, no negative slack | `fmg_ref_ram` 103 cells, setup +1,488 ps, hold +35.2 ps. One FFT SDF stage (DELAY 128) 748 cells, +1,252 / +17.0 ps. `fmg_ft_queue` 98 cells, +1,497 / +7.6 ps. `fmg_fft_reorder` 749 cells, +1,259 / +20.8 ps. `fmg_out_buf` at 8 streams 10,478 cells (15,201 placed, 12 macros, 153 minutes of flow), +392.1 / +2.0 ps. All routed with 0 DRC on commit 19ca627. `fmg_cfo` 21,942 cells (26,821 placed, 10 macros, 4,270 um2, 43.9% utilization, 133 minutes of flow), +1,169.1 / +34.2 ps, on commit bdab017. The slack is the worst over the slow and fast corners | `make pnr PNR_TOP=fmg_ref_ram PNR_PARAMS="" PNR_VARIANT=pnr_ref_ram CORE_UTILIZATION=20`, and likewise `PNR_TOP=fmg_fft_sdf_stage PNR_PARAMS="DELAY 128 IN_W 19 MINUS_J 0"`, `PNR_TOP=fmg_ft_queue`, `PNR_TOP=fmg_fft_reorder` `PNR_TOP=fmg_out_buf PNR_PARAMS="NUM_STREAMS 8"` and `PNR_TOP=fmg_cfo PNR_PARAMS="" PNR_VARIANT=pnr_cfo` |
 | RTL with the ASAP7 macro models | passes | `single_smoke` (1 stream) and `aligned32` (32 streams) pass, after the RAM wrapper lost its read hold in the history and reorder banks | `make gates-macros`, `make gates-macros GATES_STREAMS=32 GATES_TEST=aligned32` |
@@ -123,76 +123,37 @@ mutant and CI figures come from `.ci/run` on the final tree.
 
 ### Synthesis by unit
 
-Each unit synthesized alone with the flow's hierarchical mode at its default
-parameters (32 streams, 16 bits), setup timed at the slow corner and hold at
-the fast one with ideal clocks (`make synth SYN_TOP=<unit>`). The last column
-gives the tree. "Older" is this tree's RTL before the frame tag and the
-history's read-hold change.
+`make synth` takes the full default build through the flow's hierarchical
+synthesis and times setup at the slow corner and hold at the fast one with
+ideal clocks. The table by unit comes from that one run, on this tree's RTL
+(commit e13c1f7). The worst path runs from the fine-timing engine's buffer
+select through the metric's compare multiplier into `merge_even_q`.
 
-| Unit | Cells | Flops | RAM macros | Worst setup slack (ps) | Worst hold slack (ps) | Tree |
+| Unit | Cells | Flops | RAM macros | Area (um2) | Worst setup slack (ps) | Worst hold slack (ps) |
 |---|---|---|---|---|---|---|
-| `fmg_ingress` | 2,043 | 356 | 2 | +1,343.8 | -2.0 | older |
-| `fmg_ref_ram` | 102 | 1 | 2 | +1,602.8 | +67.6 | older |
-| `fmg_regs` | 36,752 | 5,503 | 12 | +1,101.7 | +25.5 | commit b4bfc97 |
-| `fmg_stream_sched` | 40,646 | 8,908 | 12 | +1,077.9 | +15.5 | commit 5da4c44 |
-| `fmg_correlator` | 64,194 | 3,865 | 18 | +597.6 | -2.0 | commit 5da4c44 |
-| `fmg_cfo` | 19,604 | 2,131 | 10 | +1,308.4 | +30.8 | commit 5da4c44 |
-| `fmg_fft` | 53,386 | 7,903 | 5 | +971.1 | +5.2 | older |
-| `fmg_win_reader` | 64,991 | 6,533 | 10 | +814.8 | +30.8 | older |
-| `fmg_out_buf` | 34,987 | 6,435 | 12 | +916.7 | +35.7 | commit b4bfc97 |
-| `fmg_ft_metric` (in `fmg_fine_timing`) | 99,141 | 4,899 | 0 | +184.7 | +30.8 | commit b4bfc97 |
-| `fmg_ft_decide` (in `fmg_fine_timing`) | 9,157 | 1,382 | 0 | +736.9 | +38.0 | commit b4bfc97 |
-| `fmg_fine_timing` | not finished | | | -317.5 (flat) | +67.2 | before the far-path scan |
-| `fmg_history`, `fmg_chan_est` | not run to the end | | | | | |
+| `fmg_fine_timing` | 426,058 | 33,606 | 92 | 77,977 | +164.1 | -2.0 |
+| `fmg_chan_est` | 126,900 | 11,742 | 56 | 31,704 | +471.3 | +1.4 |
+| `fmg_history` | 84,706 | 8,119 | 40 | 120,717 | +1,070.4 | +19.2 |
+| `fmg_correlator` | 64,877 | 3,865 | 18 | 9,552 | +538.1 | -2.0 |
+| `fmg_win_reader` | 61,375 | 6,583 | 10 | 8,583 | +850.2 | +30.8 |
+| `fmg_fft` | 52,961 | 7,829 | 5 | 9,317 | +971.1 | +5.2 |
+| `fmg_stream_sched` | 40,660 | 8,908 | 12 | 6,972 | +1,263.5 | +16.6 |
+| `fmg_regs` | 37,037 | 5,503 | 12 | 6,495 | +720.5 | +24.0 |
+| `fmg_out_buf` | 35,183 | 6,403 | 12 | 8,414 | +1,234.8 | +36.2 |
+| `fmg_cfo` | 19,995 | 2,131 | 10 | 3,439 | +1,412.1 | -1.9 |
+| `fmg_ingress` | 2,122 | 356 | 2 | 859 | +1,538.0 | -2.0 |
+| `fmg_ref_ram` | 83 | 1 | 2 | 558 | +1,643.1 | +40.4 |
+| top and reset synchronizer | 485 | 2 | 0 | 41 | +1,529.5 | +30.8 |
+| total | 952,442 | 95,048 | 271 | 284,628 | +164.1 | -2.0 |
 
-The ingress hold figure is one path from a flop straight into its FIFO
-macro's write data (48 ps clock-to-output against the macro's 50 ps hold).
-Its layout repairs it (+0.8 ps). The correlator's -2.0 ps is the same case,
-on 72 write-data pins of its delay RAM and sum store, which the layout's
-hold repair is expected to fix as well (its layout was not run).
-
-The runs on commit b4bfc97 took 4.9 minutes and 391 MB at most for `fmg_regs`, 15.8 minutes and 524 MB for
-`fmg_ft_metric`, 5.6 minutes and 383 MB for `fmg_out_buf` and 1.7 minutes
-and 318 MB for `fmg_ft_decide` (`/usr/bin/time -v`, one run at a time on
-the shared machine). The register file's counters are now in a RAM, and
-its worst paths are the count buses into the drain register. The metric's
-worst paths are the threshold and merge multiplies from `thr128`.
-
-A unit timed alone sees its inputs 470.6 ps (a fifth of the period) after
-the clock edge, so a path that starts in another unit is only partly seen.
-For the count buses we added up the two halves. Inside the register file a
-bus takes at most 773.5 ps to the drain register, which leaves each
-driver 1,572 ps (ingress) to 1,605 ps (fine timing). The ingress,
-scheduler, window reader and channel estimator drive their buses from
-flops. The output buffer's latest count-bus bit leaves at 965.7 ps in its
-own run, which gives the path at least +630.9 ps. In the fine-timing
-engine, `fmg_ft_decide` delivers LATE at 1,121.2 ps and STALE at 770.6 ps
-in its own run, and LATE goes straight onto the bus, so that path keeps at
-least +483.8 ps. STALE passes one more three-way select in the engine,
-next to a stale check of the job queue's output (a macro read, a 32-to-1
-epoch select and a 4-bit compare). Those were read but not timed, because
-the engine does not finish synthesis. Every driver input in these runs is
-taken at 470.6 ps, although most come from flops, so the sums are
-pessimistic. No count-bus register was added.
-
-The new stages of the narrower correlator and CFO unit all meet 425 MHz,
-so their RTL was left as it is. The correlator's worst path runs from the
-best-position store's read data through the restart select into the
-lag-128 cross products (stage 15). The stages below are the ones that had
-not been timed before (same runs as the table).
-
-| Stage | Worst setup slack (ps) |
-|---|---|
-| Correlator norm, leading-one detect and 40-bit shift | +1,081.7 |
-| Correlator norm, second shift | +1,356.2 |
-| Lag-128 compare and best-position select, into the result | +1,339.5 |
-| The same, into the best-position store's write data | +1,379.5 |
-| CFO unit, scaling of a lag's sum to 18 bits | +1,495.6 |
-
-The correlator run took 8.4 minutes, 7.4 of them in yosys and mostly in
-ABC, and the CFO unit and scheduler runs 2.5 and 2.6 minutes. Their peak
-memory was 447 MB, 344 MB and 406 MB (`/usr/bin/time -v make synth ...`),
-in each case in the flow's last synthesis step.
+Each negative hold figure is a flop that drives a macro's write data
+directly (48 ps clock-to-output against the macro's 50 ps hold). The
+ingress layout repairs the same case (+0.8 ps). Units synthesized alone
+before (`make synth SYN_TOP=<unit>`) gave the same picture: the engine's
+metric alone +184.7 ps, the register file +1,101.7 ps. For the count
+buses, timed alone in two halves, the register file takes at most 773.5 ps
+of a bus and every driver leaves it at least +483.8 ps. In the full run
+they are timed whole.
 
 ### Area by unit
 
@@ -241,18 +202,12 @@ test: the failing tests stay in the suite.
 - History retention keeps 8 samples of margin for the 32nd aligned job at
   the 310-cycle job budget (13 at the measured 304 cycles), at S = 32,
   E = 48, a 1/4 prefix and 11 Msps.
-- The clock target is unmeasured on the full design. The fine-timing
-  engine's last figure is a worst setup slack of -317.5 ps on 16 endpoints
-  (engine alone, flat synthesis, on an older tree before the far-path
-  scan), after three attempts on it. Since then every unit but the engine,
-  the history and the channel estimator has met 425 MHz synthesized alone,
-  and so have the engine's metric (+184.7 ps) and decision (+736.9 ps)
-  parts (results table). The engine's new cross-correlation, the history
-  and the channel estimator have not been through the flow. `make synth`
-  of the full design, with the engine now at 349,152 generic cells, was
-  started on this tree and was still in ABC's mapping of its modules after
-  more than an hour, so it has no result yet. The full design has not
-  finished synthesis on this machine.
+- The full design meets 425 MHz at synthesis (+164.1 ps), but its worst
+  hold slack before layout is -2.0 ps, on flops that drive a macro's write
+  data directly in the engine, the correlator, the CFO unit and the
+  ingress. The ingress layout repairs that case, and the others have not
+  been laid out. `make synth` of the full design took 2 hours 4 minutes on
+  the loaded machine, over the 90 minutes asked, with a peak of 3.1 GB.
 - A stream does not search from a plateau's first sample to its decision
   (about 900 samples at 11 Msps with a full job queue). After a tracked
   frame it searches again from the search sample `w + 320 + CP`, so a
