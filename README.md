@@ -12,9 +12,10 @@ near and far scans are one lag-serial cross-correlation, the register
 file's counters live in a RAM, and the correlator, channel estimator,
 metric and NCO lanes share or narrow their arithmetic, every result
 bit-identical. The units together went from 1,598,669 to 759,639 generic
-cells. Sign-off (layouts, gate-level checks on the flow's netlist and the
-stated-length target runs) has not been repeated on this tree, so it is
-not a release. The known issues list the targets it misses with their best
+cells, and the full design now meets 425 MHz at synthesis (+164.1 ps at
+the slow corner). Sign-off (layouts, gate-level checks on the flow's
+netlist and the stated-length target runs) has not been repeated on this
+tree, so it is not a release. The known issues list the targets it misses with their best
 figures, the checks that could not run on a machine of this size, and the
 limits a user must know.
 
