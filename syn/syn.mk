@@ -6,15 +6,18 @@ SYN_TREE := $(SYN_BUILD)/tree
 SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(SYN_TREE)/syn/config.mk
 
-# Full-size synthesis, or one unit alone with SYN_TOP=fmg_fine_timing
+# Full-size synthesis, or one unit alone with SYN_TOP=fmg_fine_timing. A
+# smaller build takes SYN_PARAMS="NUM_STREAMS 1" and a folder of its own
+# (SYN_VARIANT=base_s1).
 SYN_TOP ?= fmg_ofdmrx
+SYN_PARAMS ?=
 
 # Kept hierarchy lets ABC map one module at a time. Flat, the full design
 # reaches ABC only after more than an hour, as one netlist of about
 # 1,000,000 cells.
 SYN_HIERARCHICAL ?= 1
 
-SYN_VARIANT := $(if $(filter fmg_ofdmrx,$(SYN_TOP)),base,synth_$(SYN_TOP:fmg_%=%))
+SYN_VARIANT ?= $(if $(filter fmg_ofdmrx,$(SYN_TOP)),base,synth_$(SYN_TOP:fmg_%=%))
 SYN_FULL := $(SYN_BUILD)/$(if $(filter base,$(SYN_VARIANT)),full,$(SYN_VARIANT))
 SYN_FULL_RESULTS := $(SYN_FULL)/results/asap7/fmg_ofdmrx/$(SYN_VARIANT)
 SYN_FULL_REPORTS := $(SYN_FULL)/reports/asap7/fmg_ofdmrx/$(SYN_VARIANT)
@@ -44,7 +47,8 @@ synth: syn-tree
 	@mkdir -p $(SYN_FULL)
 	@echo "synth: $(SYN_TOP), log in $(SYN_FULL)/flow.log"
 	@cd $(SYN_FULL) && TMPDIR=/tmp $(SYN_FLOW) WORK_HOME=$(SYN_FULL) DESIGN_NAME=$(SYN_TOP) \
-	  FLOW_VARIANT=$(SYN_VARIANT) SYNTH_HIERARCHICAL=$(SYN_HIERARCHICAL) synth \
+	  FLOW_VARIANT=$(SYN_VARIANT) SYNTH_HIERARCHICAL=$(SYN_HIERARCHICAL) \
+	  VERILOG_TOP_PARAMS="$(SYN_PARAMS)" synth \
 	  > $(SYN_FULL)/flow.log 2>&1 || \
 	  { tail -n 30 $(SYN_FULL)/flow.log; exit 1; }
 	@for corner in WC BC; do \
