@@ -1,13 +1,14 @@
 Verification
 ============
 
-Every unit has its own testbench, and the whole block is tested through its
-ports by the top-level testbench in ``dv/tb``. All of them are self-checking
-against the Python reference model or against behavioural models written from
-``doc/interface.rst``, run with the bound checkers on, and end with
-``PASS: <test>`` or ``FAIL: <test> <reason>``. ``make test`` runs them all, and
-``make coverage`` runs them again with coverage enabled and checks the result
-against the targets below.
+Every unit but the reset synchronizer has a testbench (the preamble table
+RAM is tested inside the register file's), and the whole block is tested
+through its ports by the top-level testbench in ``dv/tb``. All of them are
+self-checking against the Python reference model or against behavioural
+models written from the specification, run with the bound checkers on, and
+end with ``PASS: <test>`` or ``FAIL: <test> <reason>``. ``make test`` runs
+them all, and ``make coverage`` runs most of them again with coverage
+enabled and checks the result against the targets below.
 
 Unit tests
 ----------
@@ -55,9 +56,10 @@ less area) and has no shape here.
 Top-level tests
 ---------------
 
-The top-level tests and what each one covers are listed in
-``dv/tb/README.rst``, with the checks that every run makes. They run from
-``dv/tb/tests.txt`` on the 1, 8 and 32-stream builds and the 12-bit build.
+The top-level tests and what each one covers are listed in the
+top-level testbench's README ("Tests"), with the checks that every run
+makes. They run from ``dv/tb/tests.txt`` on the 1, 8 and 32-stream builds
+and the 12-bit build.
 
 Coverage
 --------
@@ -80,7 +82,7 @@ The target fails when:
   silently,
 * an exclusion matches no point any more.
 
-A shortfall the team accepts goes in ``dv/coverage/known_shortfalls.txt``
+An accepted shortfall goes in ``dv/coverage/known_shortfalls.txt``
 with its reason, and a failing test already listed in
 ``dv/known_failures.txt`` is reported without failing the target. Note that
 a run that fails adds no coverage. Verilator writes the data only at
@@ -89,13 +91,17 @@ testbenches (ingress, history, scheduler) end through ``exit()``, so their
 coverage builds link ``dv/coverage/exit_hook.cpp``, which writes the data
 before the process ends.
 
-The run covers every unit test, the top-level tests of the 1 and 8-stream
+The run covers the unit tests, the top-level tests of the 1 and 8-stream
 builds in ``dv/tb/tests.txt`` and our own top-level runs in
-``dv/coverage/tests/tests.txt``. These reuse the top-level testbench as it
-is, with other plusargs. At present there is one, ``long_stalls_prefixes``,
-which stalls the sink on the four-prefix case until records are dropped and
-windows evicted. We leave out ``load32`` and ``narrow``, because each needs
-a build of its own, so the run fits in about 15 minutes on four cores.
+``dv/coverage/tests/tests.txt``. It leaves out the rotation CORDIC, pilot
+tracker and RAM wrapper tests and the fine-timing far-path, aligned and
+early-reach sweep cases, so their units are covered by the other tests
+only. Our own runs reuse the top-level testbench as it is, with other
+plusargs. At present there is one, ``long_stalls_prefixes``, which stalls
+the sink on the four-prefix case until records are dropped and windows
+evicted. We leave out the 32-stream tests and ``narrow``, because each
+needs a build of its own, so the run fits in about 15 minutes on four
+cores.
 ``COV_TOP_CONFIGS="s1 s8 s32 s8w12"`` adds them, and ``COV_TOP_TESTS``
 picks top-level tests by name.
 
@@ -105,8 +111,8 @@ its reason. There are five kinds:
 * the two generated tables (the sine ROM and the FFT twiddle ROM), which
   are read in full but would otherwise make up more than half of the line
   points,
-* constant functions that run only at elaboration (the RAM macro tiling and
-  the reciprocal seed table),
+* constant functions that run only at elaboration (the RAM macro tiling,
+  the reciprocal seed table and the rotation CORDIC's stage widths),
 * functions whose ``if`` or ``case`` arms end in ``return``. Verilator 5.052
   never counts such an arm, and a small example that takes every arm reads
   zero on each of them. These functions (mostly saturation) are checked by
@@ -164,40 +170,39 @@ Cover point                   Bound into             Event
 Results
 -------
 
-The last ``make coverage`` on this tree gave these figures. From an empty
-``build/cov`` it took about 8 minutes inside a CI run on an eight-core
-machine.
+The last ``make coverage``, on this tree, gave these figures. It was not
+timed. An earlier run took about 8 minutes from an empty ``build/cov``
+inside a CI run on an eight-core machine.
 
-=================== ==================== =============================================
-Measure             Result               Target
-=================== ==================== =============================================
-line coverage       98.8% (643 of 651)   90%
-branch coverage     98.7% (1232 of 1248) 90%
-cover points        51 of 53 hit         all
-runs                72 passed, 0 failed  all pass
-=================== ==================== =============================================
+=================== ====================== =============================================
+Measure             Result                 Target
+=================== ====================== =============================================
+line coverage       97.9% (695 of 710)     90%
+branch coverage     99.1% (1,324 of 1,336) 90%
+cover points        55 of 55 hit           all
+runs                82 passed, 0 failed    all pass
+=================== ====================== =============================================
 
 The coverage runs use the 1- and 8-stream builds, so the 32-stream tests
 (``load32``, ``aligned32``, ``aligned32_far`` and ``random32``) add nothing
-to these figures. That run missed ``stale_both_in_one_cycle`` and
-``stale_slip``.
+to these figures. ``stale_slip`` and ``stale_both_in_one_cycle`` are hit
+once each. ``restart_before_slip`` reaches ``stale_slip``. It times the
+restart from the SYMBOL header before the calling window, so the restart
+lands while the estimator works on that window and its slip leaves with the
+old epoch. The unit test ``ft_stale_both`` reaches
+``stale_both_in_one_cycle`` on the whole engine. It sweeps the second
+job's arrival over 24 cycles (one offset meets). The top-level tests never
+meet a stale job and a stale decision in one cycle, because the ports do
+not show the engine's timing closely enough to line the two up
+(``restart_pair_in_job`` at delays of 0 to 300 cycles gave both in every
+run from 100 cycles on, never in one cycle). The ``ft_stale`` cover in ``formal/`` shows that the engine's
+control allows it.
 
-Since that run ``restart_before_slip`` reaches ``stale_slip``. It times
-the restart from the SYMBOL header before the calling window, so the
-restart lands while the estimator works on that window and its slip leaves
-with the old epoch. This was checked in a coverage build of the 1-stream
-testbench running that test alone. The top-level tests never meet a stale
-job and a stale decision in one cycle, because the ports do not show the
-engine's timing closely enough to line the two up (``restart_pair_in_job``
-at delays of 0 to 300 cycles gave both in every run from 100 cycles on,
-never in one cycle). The ``ft_stale`` cover in ``formal/`` shows that the
-engine's control allows it, and the unit test ``ft_stale_both`` reaches it on
-the whole engine by sweeping the second job's arrival over 24 cycles
-(one offset meets). ``make coverage`` has not run again since either test
-was added.
-
-The remaining holes are mostly saturation and clamp arms in the fine-timing
-engine and the NCO coefficient clamp, which the present lane no longer has.
+The remaining holes are saturation, clamp and rare-case arms in the
+fine-timing engine (snapshot, metric, cross-correlation search, decision
+and the far-start paths of the control), the two saturation returns of the
+window reader's gain shifter, and the counter unit's pending-width
+functions, which run only at elaboration but have no exclusion.
 ``build/cov/report.txt.holes`` lists every one by file and line.
 
 Gate-level checks
@@ -227,9 +232,10 @@ Variable             Default          Meaning
 ``GATES_TIMEOUT``    3600             seconds allowed for each simulation
 ==================== ================ ==================================================
 
-The flow does not finish a one-stream synthesis here. Flat, it hands ABC
-about 900,000 gates, which did not finish in 46 minutes, and its
-hierarchical mode crashes in ``opt_clean``. So by default we synthesize
+When these checks were written the flow did not finish a one-stream
+synthesis here. Flat, it hands ABC about 900,000 gates, which did not
+finish in 46 minutes, and its hierarchical mode crashed in ``opt_clean``
+(since fixed, design review R8-3). So by default we synthesize
 with ``syn/gates_synth.tcl``, which reads the design the way the flow does
 and maps it to the same ASAP7 Liberty files with the same flop mapping and
 tie cells. It keeps the module hierarchy, so that ABC maps one module at a
@@ -250,14 +256,13 @@ models, all with the C++ at ``-O0`` and on a loaded machine. Icarus keeps
 the PDK's models, because their UDPs decide how an X passes through a
 cell.
 
-We have not yet run ``make gates`` to the end on the one-stream build, so
-neither check has a result. With yosys's full generic script the synthesis
-was stopped after 65 minutes, still in its optimization after
-``techmap``, to free memory on a machine shared with the full-design
-synthesis. With the present script it reached ``techmap`` in about 4
-minutes, and both runs were stopped from outside while memory was short,
-the first after 10 minutes (6 GB, in the ``opt_clean`` that follows
-``dfflibmap``) and the second after 15 minutes (5.5 GB). The output buffer figures come
-to about 17 kB of Verilator memory a cell, which is 7 GB for the
-fine-timing engine alone (about 420,000 cells in the flow) and well over
-10 GB for the whole one-stream build.
+Neither check has a result on a netlist of the block. Before the area
+work, ``syn/gates_synth.tcl`` gave a one-stream netlist of 2,393,692 cells
+(327,035 um2) in 26 minutes, and Icarus's compiler passed 20 GB on it and
+was stopped. At the 17 kB of Verilator memory a cell that the output buffer
+netlist needed, the top-level test would take about 40 GB, so neither
+check fits this 23 GB machine. The reset check from X passes on two unit
+netlists that between them drive all six control outputs (``fmg_out_buf``
+at 8 streams from the flow and ``fmg_regs`` at 1 stream from
+``gates_synth.tcl``, 413 cycles, none unknown), by a testbench that is not
+kept.
