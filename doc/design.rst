@@ -3,7 +3,7 @@ Design notes
 
 These notes explain how Flamingo-OFDMRX is built, unit by unit, for a
 designer who has to change it. What the ports and registers show is in
-``interface.rst``, and this file does not repeat it.
+the specification, and these notes do not repeat it.
 
 The slot round
 --------------
@@ -528,10 +528,11 @@ takes 140 cycles (48 to build, 4 to fetch the first slide words, 68
 positions, 16 of pipeline and 4 to decide), and building at 48 cycles takes
 eight units of a complex product and an energy. Three lanes would need 64
 cycles. Even with the first slide words fetched alongside, a job would take
-12 cycles more, and the job budget has little to spare (286 of 300 cycles
-measured). Three lanes could only catch up by comparing two positions a
-cycle, with a second mantissa path and a store for the leaving terms, and
-that costs about what the lane saves. No product can be shared between the
+12 cycles more, and the job budget has little to spare (304 of 310 cycles
+a job measured on average at the largest settings). Three lanes could only
+catch up by comparing two positions a cycle, with a second mantissa path
+and a store for the leaving terms, and that costs about what the lane
+saves. No product can be shared between the
 copies either. A section-A term pairs clean samples and a section-B term
 pairs pseudo samples, which differ from the clean ones over the pseudo
 range. The only repeated products are the slide's leaving terms, which
@@ -629,6 +630,9 @@ Unit               Cells before  Cells after
 ``fmg_win_reader`` 50,954        50,894
 ================== ============= ============
 
+The window reader is now 45,998 cells (Area budgets), mostly through the
+smaller octant-table NCO lane (Correlator and CFO).
+
 Channel estimator, equalizer and output
 ---------------------------------------
 
@@ -696,8 +700,9 @@ Area
 The estimator was 141,862 generic cells with 12,563 flops
 (``syn/area.sh fmg_chan_est build/area/fmg_chan_est``, default build,
 macros as black boxes), and most of it was multipliers. It is now
-105,613 cells with 11,703 flops. Every record, slip, count and busy flag
-is meant to come out in the same cycle with the same bits as before, and
+105,646 cells with 11,708 flops (``make area``), with the pilot tracker's
+CORDIC vector count added after the sharing. Every record, slip, count and
+busy flag is meant to come out in the same cycle with the same bits as before, and
 the unit and top-level tests pass unchanged. The savings come from
 multipliers that were idle most of the time and now do a second job, and
 from widths that were larger than the values they can hold.
@@ -783,7 +788,7 @@ moved to their new line numbers and were not run again.
 ================== ============= ============
 Unit               Cells before  Cells after
 ================== ============= ============
-``fmg_chan_est``   141,862       105,613
+``fmg_chan_est``   141,862       105,646
 ``fmg_out_buf``    33,014        32,790
 ================== ============= ============
 
