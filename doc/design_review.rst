@@ -6,9 +6,10 @@ it. They worked concrete cases through it and reported only faults they
 could show. A second reading of the plan added the cases marked R2, and the
 first target run added R3. The far-path scan (R4) and the search while a
 frame is tracked (R5) were reviewed the same way before their RTL was
-written, and R6 lists faults that the designers found while building. Each row gives the failing case, its severity,
-the fix now in the specification, and the test or run that covers it. A row whose cover is not yet in place says
-so, and the README lists it among the known issues.
+written, and R6 to R8 list faults found while building and testing. Each
+row gives the failing case, its severity, the fix now in the specification,
+and the test or run that covers it. A row whose cover is not yet in place
+says so, and the README lists it among the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -32,7 +33,7 @@ so, and the README lists it among the known issues.
        frame's first sample was overwritten before its job was posted.
      - high
      - 1,024-sample history with input-time and arrival bits per entry, a
-       four-sample job datapath, at most 300 cycles a job.
+       four-sample job datapath, at most 300 cycles a job (310 since XC-7).
      - Top-level ``aligned32`` (32 aligned streams at 11 Msps and 1/4
        prefix) and ``single_smoke`` check every FRAME start time against the
        input time of that sample.
@@ -180,9 +181,9 @@ so, and the README lists it among the known issues.
      - medium
      - ``DECISION_LATENCY`` is 26,400 cycles with a row for the first
        snapshot.
-     - Fine-timing unit test (286 cycles a job at the largest settings) and
-       the top-level ``aligned32_far``. The 8 Msps geometry of the worst
-       case has no test of its own.
+     - Fine-timing unit test (at most 304 cycles a job on average at the
+       largest settings, against 310) and the top-level ``aligned32_far``.
+       The 8 Msps geometry of the worst case has no test of its own.
    * - R4-3
      - With 32 streams aligned at 11 Msps, a 1/4 prefix and a first path 220
        samples ahead, the far start sample ``F`` has left the history for
@@ -242,10 +243,11 @@ so, and the README lists it among the known issues.
      - The replaced frame keeps its epoch, so its late slip can move the new
        frame's windows by one sample.
      - medium
-     - Not fixed. Stepping the epoch would make the replacing decision
-       stale. The specification states the effect and that the replaced
-       frame's record count is free.
-     - Listed among the known issues.
+     - Not fixed at first, because stepping the epoch would make the
+       replacing decision stale. Fixed since by the frame tag on slips and
+       window ends (R8-4). The replaced frame's record count stays free.
+     - ``replace_slip`` (R8-4). The tag's reliance on frame spacing is
+       listed among the known issues.
    * - R5-6
      - Sixteen restarts while a job waits wrap the 4-bit epoch, so the old
        job comes back as current.
@@ -260,8 +262,8 @@ so, and the README lists it among the known issues.
      - A window read before the stream's previous slip took effect calls no
        slip.
      - Window reader unit test (an ignored slip), and the top-level
-       ``sfo100`` and ``slip`` with exact windows. ``slip11`` at 11 Msps
-       fails, because the design's slip reaches the next window there.
+       ``sfo100`` and ``slip`` with exact windows, and ``slip11`` at
+       11 Msps since the slip reach was restated (R7-7).
    * - R6-2
      - A weak stream kept few bits through the fixed 1/16 FFT scaling, so
        a stream 24 dB down missed the carrier bound by a factor of 7.
@@ -377,8 +379,8 @@ so, and the README lists it among the known issues.
        the last window's read ends later. ``random32`` stream 15 run alone
        reported FALSE 1 for the same reason.
      - Scheduler and window reader unit tests, ``level_rise`` and
-       ``random32`` stream 15 alone in the 1-stream build (not in the
-       suite).
+       ``random32_15`` (``random32`` stream 15 alone in the 1-stream
+       build).
    * - R7-7
      - The specification says a slip reaches the window after next at
        11 Msps, but its own rule (the first window whose read has not
@@ -458,13 +460,12 @@ so, and the README lists it among the known issues.
        random comparison of the wrapper against its earlier version (not
        kept).
    * - R8-8
-     - A restart spacing in hardware (``doc/design.rst``) would keep the
-       4-bit epoch from wrapping onto a waiting item. Its review found
-       three faults. A held enable after a disable misses a preamble that
-       starts right after it, and software cannot see when a request
-       applies. The
-       merge of requests is defined only for a disable followed by an
-       enable. And the life of a FRAME header under output back-pressure
+     - A restart spacing in hardware (design notes, "Restart spacing")
+       would keep the 4-bit epoch from wrapping onto a waiting item. Its
+       review found three faults. A held enable after a disable misses a
+       preamble that starts right after it, and software cannot see when a
+       request applies. The merge of requests is defined only for a disable
+       followed by an enable. And the life of a FRAME header under output back-pressure
        is not shown to be bounded.
      - medium
      - Not built. The specification limits the rate of epoch steps that
