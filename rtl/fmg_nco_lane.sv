@@ -101,6 +101,7 @@ module fmg_nco_lane
   logic signed [         PAIR_W-1:0] pair_diff_q4;
   logic signed [   SAMPLE_W_MAX-1:0] sample_im_q4;
 
+  // Product bits below TERM_DROP are not kept
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [      PRODUCT_W-1:0] cosine_product;
   logic signed [      PRODUCT_W-1:0] sine_product;
@@ -115,6 +116,7 @@ module fmg_nco_lane
   logic signed [         TERM_W-1:0] minus_re;
   logic signed [         TERM_W-1:0] plus_im;
   logic signed [         TERM_W-1:0] minus_im;
+  // Sum bits below OUT_SHIFT fall away after rounding
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [           TERM_W:0] sum_re;
   logic signed [           TERM_W:0] sum_im;

@@ -6,7 +6,7 @@ samples, finds each stream's frame start exactly to the input sample,
 estimates the carrier offset and delivers equalized subcarriers with
 per-subcarrier reliability. It runs on one 425 MHz clock and targets ASAP7.
 
-Release 1.0 (tag `1.0`) has every feature of the specification. This tree
+Release 1.0 (commit 877e8c4) has every feature of the specification. This tree
 follows it with the area work on every large unit: the fine-timing engine's
 near and far scans are one lag-serial cross-correlation, the register
 file's counters live in a RAM, and the correlator, channel estimator,
@@ -77,7 +77,7 @@ make lint elab test coverage formal mutants
 | `make test` | unit tests, model self-tests and top-level tests side by side, ending with `N passed, N failed` |
 | `make coverage` | line, branch and cover-point coverage over the unit and top-level tests |
 | `make formal` | SymbiYosys proofs of ordering, ownership and accounting at small sizes |
-| `make mutants` | the mutant table in `dv/mutants/table.rst`, deliberate one-line test bugs applied to copies |
+| `make mutants` | the mutant table in `dv/mutants/table.rst`, deliberate one-line RTL faults applied to copies |
 | `make area` | generic cells and flops of every unit against `syn/area_budgets.txt` (yosys `synth -flatten -noabc`, RAM macros as black boxes), failing on a unit over its budget (not in CI) |
 | `make synth` | ORFS synthesis, hierarchical, of the full design or of one unit (`SYN_TOP=fmg_cfo`), setup timed at the slow corner and hold at the fast one, with a table by unit (not in CI) |
 | `make pnr` | ORFS layout of one unit at reduced size from the same config and SDC, then `make pnr-check` (not in CI) |
@@ -88,7 +88,7 @@ make lint elab test coverage formal mutants
 
 Job counts follow `nproc` and can be set with `TEST_JOBS`, `JOBS`,
 `LINT_JOBS`, `FORMAL_JOBS`, `COV_BUILD_JOBS`, `COV_RUN_JOBS` and
-`MUTANT_JOBS`. CI runs `.ci/run`, which installs what is missing (Debian
+`MUTANT_JOBS`, and `make area` runs four units at a time (`AREA_JOBS`). CI runs `.ci/run`, which installs what is missing (Debian
 packages, ccache, NumPy, SciPy and pytest) and then runs the command above.
 A test listed in `dv/known_failures.txt` is reported but does not fail
 `make test`.
@@ -112,12 +112,12 @@ are from the separate runs each row names.
 | Dropped samples, 32 streams at 11 Msps | none over 200 frames each | none: 32 streams at 11 Msps, 200 frames each (1,056-sample frames of preamble, FCH and one symbol at a 1/32 prefix, gaps of 700 to 763 samples), 6,400 of 6,400 frames found and matched | `dv/tb/targets.sh target_nodrop 0 9 3` |
 | Tests | all pass | 98 passed, 0 failed, no known failures, on commit ef1e0f8, whose RTL is this tree's. The unit tests changed after it (the channel estimator's low-noise frames, the pilot tracker's drift step) pass on their own | `make test`, `dv/unit/sym/run.sh`, `dv/unit/pilot/run.sh` |
 | Line and branch coverage | 90% each | 97.9% lines (695 of 710), 99.1% branches (1,324 of 1,336), 55 of 55 cover points, over the 1- and 8-stream builds, on this tree | `make coverage` |
-| Formal proofs | pass | 22 of 22 proofs and their four concurrent-SVA simulations (bounds in `formal/README.rst`), on this tree | `make formal` |
-| Mutants | all killed, at most two waived | 54 killed, 1 waived with its reason, 3 proved equivalent (m40 by `formal/pilot_busy`, m06 by `formal/est_busy`, m53 by `formal/pilot_finish`) and 1 whose line is gone (m11), of 59 rows (deliberate test bugs on copies, `dv/mutants/table.rst`). The kills come from `make mutants` and from runs of the rows added since, m57 and m58 after their new test cases (the estimator test's low-noise frames, the pilot test's drift step). Run alone, m06 and m53 survive their tests | `make mutants`, `MUTANT_JOBS=1 dv/mutants/run.sh m53 m57 m58` |
+| Formal proofs | pass | 22 of 22 proofs and their four concurrent-SVA simulations (bounds in Formal proofs, "Results"), on this tree | `make formal` |
+| Mutants | all killed, at most two waived | 54 killed, 1 waived with its reason, 3 proved equivalent (m40 by `formal/pilot_busy`, m06 by `formal/est_busy`, m53 by `formal/pilot_finish`) and 1 whose line is gone (m11), of 59 rows (deliberate one-line RTL faults applied to copies, `dv/mutants/table.rst`). The kills come from `make mutants` and from runs of the rows added since, m57 and m58 after their new test cases (the estimator test's low-noise frames, the pilot test's drift step). Run alone, m06 and m53 survive their tests | `make mutants`, `MUTANT_JOBS=1 dv/mutants/run.sh m53 m57 m58` |
 | Generic area of the default build | units together under 750,000 cells, each unit under its budget | missed: 759,639 cells for the units together (1,598,669 before the area work). Four units over their budgets, the fine-timing engine at 349,152 against 250,000 (Area by unit) | `make area` |
 | Clock at the ASAP7 slow corner, after synthesis | 425 MHz (2,353 ps), no negative slack | met: the full default build (32 streams, 16 bits) has a worst setup slack of +164.1 ps at the slow corner and no failing endpoint, 952,442 cells, 95,048 flops, 271 RAM macros, 284,628 um2. Worst hold slack at the fast corner -2.0 ps before layout (known issues). The run took 2 hours 4 minutes and 3.1 GB on the loaded machine, on this tree's RTL (commit e13c1f7) | `make synth` |
 | Layout, `fmg_ingress` at 32 streams | every net routed, no DRC, no negative slack | 2,065 cells, routed with 0 DRC violations, worst setup slack +1,313 ps, worst hold slack +0.8 ps (worst over the slow and fast corners) | `make pnr PNR_TOP=fmg_ingress PNR_PARAMS="NUM_STREAMS 32" PNR_VARIANT=pnr_ingress_s32` |
-| Layouts of small units | every net routed, no DRC, no negative slack | `fmg_ref_ram` 103 cells, setup +1,488 ps, hold +35.2 ps. One FFT SDF stage (DELAY 128) 748 cells, +1,252 / +17.0 ps. `fmg_ft_queue` 98 cells, +1,497 / +7.6 ps. `fmg_fft_reorder` 749 cells, +1,259 / +20.8 ps. `fmg_out_buf` at 8 streams 10,478 cells (15,201 placed, 12 macros, 153 minutes of flow), +392.1 / +2.0 ps. All routed with 0 DRC on commit 19ca627. `fmg_cfo` 21,942 cells (26,821 placed, 10 macros, 4,270 um2, 43.9% utilization, 133 minutes of flow), +1,169.1 / +34.2 ps, on commit bdab017. The slack is the worst over the slow and fast corners | `make pnr PNR_TOP=fmg_ref_ram PNR_PARAMS="" PNR_VARIANT=pnr_ref_ram CORE_UTILIZATION=20`, and likewise `PNR_TOP=fmg_fft_sdf_stage PNR_PARAMS="DELAY 128 IN_W 19 MINUS_J 0"`, `PNR_TOP=fmg_ft_queue`, `PNR_TOP=fmg_fft_reorder` `PNR_TOP=fmg_out_buf PNR_PARAMS="NUM_STREAMS 8"` and `PNR_TOP=fmg_cfo PNR_PARAMS="" PNR_VARIANT=pnr_cfo` |
+| Layouts of small units | every net routed, no DRC, no negative slack | `fmg_ref_ram` 103 cells, setup +1,488 ps, hold +35.2 ps. One FFT SDF stage (DELAY 128) 748 cells, +1,252 / +17.0 ps. `fmg_ft_queue` 98 cells, +1,497 / +7.6 ps. `fmg_fft_reorder` 749 cells, +1,259 / +20.8 ps. `fmg_out_buf` at 8 streams 10,478 cells (15,201 placed, 12 macros, 153 minutes of flow), +392.1 / +2.0 ps. All routed with 0 DRC on commit 19ca627. `fmg_cfo` 21,942 cells (26,821 placed, 10 macros, 4,270 um2, 43.9% utilization, 133 minutes of flow), +1,169.1 / +34.2 ps, on commit bdab017. The slack is the worst over the slow and fast corners | `make pnr PNR_TOP=fmg_ref_ram PNR_PARAMS="" PNR_VARIANT=pnr_ref_ram CORE_UTILIZATION=20`, and likewise `PNR_TOP=fmg_fft_sdf_stage PNR_PARAMS="DELAY 128 IN_W 19 MINUS_J 0"`, `PNR_TOP=fmg_ft_queue`, `PNR_TOP=fmg_fft_reorder`, `PNR_TOP=fmg_out_buf PNR_PARAMS="NUM_STREAMS 8"` and `PNR_TOP=fmg_cfo PNR_PARAMS="" PNR_VARIANT=pnr_cfo` |
 | RTL with the ASAP7 macro models | passes | `single_smoke` (1 stream) and `aligned32` (32 streams) pass, after the RAM wrapper lost its read hold in the history and reorder banks | `make gates-macros`, `make gates-macros GATES_STREAMS=32 GATES_TEST=aligned32` |
 | Simulation speed | | 10,000 to 19,000 cycles/s a run with five runs side by side on a loaded 8-core machine | `make -C dv/tb test` (`build/tb/results.txt`) |
 | Target run time | | `target_sui3` and `target_mobile`, 40 parts (8,000 frames) each, side by side with 4 jobs each, in about 100 minutes, and `target_nodrop` 10 parts in 13 minutes with 3 jobs, on the shared 8-core machine | `dv/tb/targets.sh` |
@@ -162,12 +162,13 @@ they are timed whole.
 `make area` counts every unit's generic cells the same way (yosys
 `synth -flatten -noabc` of the unit alone at the default build, RAM macros
 as black boxes) and compares them with `syn/area_budgets.txt`. Each unit's
-count beside its budget, and what was done to reach it, is in
-`doc/design.rst` ("Area budgets" and each unit's section). The units
+count beside its budget, and what was done to reach it, is in the design
+notes ("Area budgets" and each unit's section). The units
 together are 759,639 cells against a budget of 750,000. Over their
 budgets are the fine-timing engine (349,152 against 250,000, with its
-cross-correlation at 168,189 against 120,000, with its
-metric at 97,923 and its snapshot at 70,075), the channel estimator
+cross-correlation at 168,189 against 120,000, its metric at 97,923
+against 70,000, its snapshot at 70,075 against 30,000 and each NCO lane at
+13,006 against 5,000), the channel estimator
 (105,646 against 95,000), the correlator (55,164 against 45,000) and the
 window reader (45,998 against 40,000), so `make area` fails. The widths of
 the front units, the back units and the fine-timing metric were audited
@@ -209,7 +210,7 @@ test: the failing tests stay in the suite.
   data directly in the engine, the correlator, the CFO unit and the
   ingress. The ingress layout repairs that case, and the others have not
   been laid out. `make synth` of the full design took 2 hours 4 minutes on
-  the loaded machine, over the 90 minutes asked, with a peak of 3.1 GB.
+  the loaded machine, with a peak of 3.1 GB.
 - A stream does not search from a plateau's first sample to its decision
   (about 900 samples at 11 Msps with a full job queue). After a tracked
   frame it searches again from the search sample `w + 320 + CP`, so a
@@ -224,9 +225,14 @@ test: the failing tests stay in the suite.
   steps of one stream within 26,400 cycles (`DECISION_LATENCY`), and that
   item would then be taken as current. The specification forbids that
   rate of restarts, disables and enables, but the block does not enforce
-  it. A restart spacing in hardware is designed (`doc/design.rst`,
+  it. A restart spacing in hardware is designed (design notes,
   "Restart spacing") and its review (R8-8) found three faults to settle
   first, so it is not built.
+- Two review rows have no test of their own. The worst decision-latency
+  geometry at 8 Msps (R4-2) is checked only through the fine-timing unit
+  test's job cycles and `aligned32_far`, and a cross-correlation peak of zero after a found
+  metric peak (XC-4) is reached by no test case, so only the checker's
+  `a_no_far_hit_at_zero` watches it.
 - The frame tag on slips and window ends is 2 bits. It relies on two found
   frames of a stream lying at least about 9,000 cycles apart and on a
   window's slip or end arriving within about 3,000 cycles of its launch.
