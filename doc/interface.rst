@@ -447,9 +447,9 @@ samples of the stream were written after it), the FRAME is placed at
 ``b0n`` with the fraction of the parabola around ``l_pk``, ``far`` stays
 set and ``lost`` is set. This happens only when jobs queue, and it is a
 limit of the block under aligned load. With 32 streams aligned at 11 Msps,
-a 1/4 prefix, ``S = 32``, ``E = 48`` and a first path 220 samples ahead, the
-jobs served from the 16th on found ``F`` gone when the metric peak lay at
-the end of section B (14 of 32 reported ``lost``, measured by the
+a 1/4 prefix, ``S = 32``, ``E = 48`` and a first path 220 samples ahead,
+most jobs served from the 16th on found ``F`` gone when the metric peak lay
+at the end of section B (14 of the last 17 reported ``lost``, measured by the
 fine-timing unit test ``ft_far_aligned_11`` of ``dv/unit/ft/run.sh``). A
 peak at the early edge of the search puts ``F`` up to 32 samples further
 back, which at 11 Msps costs about four more jobs. At 8 Msps with a first
