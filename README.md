@@ -13,11 +13,12 @@ file's counters live in a RAM, and the correlator, channel estimator,
 metric and NCO lanes share or narrow their arithmetic, every result
 bit-identical. The units together went from 1,598,669 to 759,639 generic
 cells, and the full design now meets 425 MHz at synthesis (+164.1 ps at
-the slow corner). Sign-off (layouts, gate-level checks on the flow's
-netlist and the stated-length target runs) has not been repeated on this
-tree, so it is not a release. The known issues list the targets it misses with their best
-figures, the checks that could not run on a machine of this size, and the
-limits a user must know.
+the slow corner). Sign-off (layouts and gate-level checks on the flow's
+netlist) has not been repeated on this tree, and two parts of its
+stated-length target runs fail (known issues), so it is not a release.
+The known issues list the targets it misses with their best figures, the
+checks that could not run on a machine of this size, and the limits a user
+must know.
 
 ```
  AXI4-Stream in --> ingress --> slot scheduler --+--> dual-lag correlator --> CFO estimate
@@ -102,14 +103,13 @@ are from the separate runs each row names.
 
 | Figure | Target | Measured | Command |
 |---|---|---|---|
-| RMS start error against the model, SUI-3, 10 dB | within 1 sample, 2,000 frames on each of 4 streams | design 2.044 and model 2.044 samples over the 7,980 of 8,000 frames both found, the same on every frame. One frame with `far` set on a sidelobe lies 169 samples early, and without it the RMS is 0.774 | `dv/tb/targets.sh target_sui3 0 39 4` on commit 19ca627 |
-| Starts inside the ISI-free window, SUI-3, 10 dB | at least 99% | 99.77%, design and model alike, same run | `dv/tb/targets.sh target_sui3 0 39 4` |
-| The same, mobile SUI-3 at 277.8 Hz, 10 dB | | design and model alike: 7,974 of 8,000 frames found, RMS start error 2.287 samples (one frame with a false `far` 192 samples early, 0.778 without it), 99.69% ISI-free | `dv/tb/targets.sh target_mobile 0 39 4` on commit 19ca627 |
-| The same on the final tree, parts 0 to 3 of each (800 frames) | | all 8 parts pass, design and model alike on every frame. SUI-3: 799 found, RMS start error 0.691 samples, 99.87% ISI-free, residual CFO RMS 0.442% and worst 1.780%. Mobile: 798 found, RMS 6.853 (the frame with a false `far` 192 samples early is in these parts), 99.50% ISI-free, CFO RMS 0.519% and worst 2.239% | `dv/tb/targets.sh target_sui3 0 3 4`, `dv/tb/targets.sh target_mobile 0 3 4` |
-| Decision latency under 32-stream load | one constant, no variation | every FRAME of the no-drop run (6,400) and of `aligned32`, `load32` and `aligned32_far` at exactly 26,400 cycles | `dv/tb/targets.sh target_nodrop 0 9 3`, `make -C dv/tb test TESTS="aligned32 load32 aligned32_far"` |
-| Residual CFO, 10 dB | at most 2% of the spacing | SUI-3: RMS 0.429%, 99.9th percentile 2.11%, worst 3.04% over 7,980 frames. Mobile SUI-3: RMS 0.508%, 99.9th percentile 2.24%, worst 3.05% over 7,974 frames. Design and model alike. Missed per frame (known issues) | the two runs above |
+| RMS start error against the model, SUI-3, 10 dB | within 1 sample, 2,000 frames on each of 4 streams | design 2.044 and model 2.044 samples over the 7,980 of 8,000 frames both found, with the same start on every frame. One frame with `far` set on a sidelobe lies 169 samples early, and without it the RMS is 0.774. All 40 parts pass | `dv/tb/targets.sh target_sui3 0 39 3` on commit e042b71 |
+| Starts inside the ISI-free window, SUI-3, 10 dB | at least 99% | 99.77%, design and model alike, same run | `dv/tb/targets.sh target_sui3 0 39 3` |
+| The same, mobile SUI-3 at 277.8 Hz, 10 dB | | design and model alike: 7,974 of 8,000 frames found with the same start on every frame, RMS start error 2.287 samples (one frame with a false `far` 192 samples early, 0.778 without it), 99.69% ISI-free. 38 of 40 parts pass, and the other two fail on one SYMBOL record each (known issues) | `dv/tb/targets.sh target_mobile 0 39 3` on commit e042b71 |
+| Decision latency under 32-stream load | one constant, no variation | every FRAME of the no-drop run (6,400 on commit e042b71) and of `aligned32`, `load32` and `aligned32_far` at exactly 26,400 cycles. The SUI-3 and mobile runs check it on every FRAME as well | `dv/tb/targets.sh target_nodrop 0 9 2`, `make -C dv/tb test TESTS="aligned32 load32 aligned32_far"` |
+| Residual CFO, 10 dB | at most 2% of the spacing | SUI-3: RMS 0.429%, 99.9th percentile 2.11%, worst 3.04% over 7,980 frames, 12 of them over 2%. Mobile SUI-3: RMS 0.508%, 99.9th percentile 2.24%, worst 3.05% over 7,974 frames, 17 of them over 2%. Design and model alike. Missed per frame (known issues) | the two runs above |
 | Equalized-carrier error by level, SUI-1, 30 dB | within 64 LSB RMS and 256 LSB peak | worst record RMS and peak at 0, -9, -18, -27, -36, -45, -54 and -63 dB: 12.6/50, 10.0/34, 11.4/59, 9.1/37, 12.0/38, 15.8/115, 10.8/38 and 9.3/39 LSB. Frames were found at every level, so the sweep did not reach a level where detection stops | `make -C dv/tb test TESTS=level_sweep` |
-| Dropped samples, 32 streams at 11 Msps | none over 200 frames each | none: 32 streams at 11 Msps, 200 frames each (1,056-sample frames of preamble, FCH and one symbol at a 1/32 prefix, gaps of 700 to 763 samples), 6,400 of 6,400 frames found and matched | `dv/tb/targets.sh target_nodrop 0 9 3` |
+| Dropped samples, 32 streams at 11 Msps | none over 200 frames each | none: 32 streams at 11 Msps, 200 frames each (1,056-sample frames of preamble, FCH and one symbol at a 1/32 prefix, gaps of 700 to 763 samples), 6,400 of 6,400 frames found and matched, OVERFLOW zero on every stream, all 10 parts pass | `dv/tb/targets.sh target_nodrop 0 9 2` on commit e042b71 |
 | Tests | all pass | 98 passed, 0 failed, no known failures, on commit ef1e0f8, whose RTL is this tree's. The unit tests changed after it (the channel estimator's low-noise frames, the pilot tracker's drift step) pass on their own | `make test`, `dv/unit/sym/run.sh`, `dv/unit/pilot/run.sh` |
 | Line and branch coverage | 90% each | 97.9% lines (695 of 710), 99.1% branches (1,324 of 1,336), 55 of 55 cover points, over the 1- and 8-stream builds, on this tree | `make coverage` |
 | Formal proofs | pass | 22 of 22 proofs and their four concurrent-SVA simulations (bounds in `formal/README.rst`), on this tree | `make formal` |
@@ -188,10 +188,10 @@ test: the failing tests stay in the suite.
   floating-point walk of SUI-6 at 10 dB (about 95 frames a case) `far` was
   set on a sidelobe ahead of the first path in up to 3 frames (8 Msps, 1/8
   prefix), placing the start about 137 samples early. The stated-length
-  target runs set `far` on a sidelobe in 1 of 7,980 SUI-3 frames and 1 of
-  7,974 mobile frames, 169 and 192 samples early, and the model does the
-  same. Those two frames take the RMS start error from about 0.78 to 2.0
-  and 2.3 samples.
+  target runs on commit e042b71 set `far` on a sidelobe in 1 of 7,980 SUI-3
+  frames and 1 of 7,974 mobile frames, 169 and 192 samples early, and the
+  model does the same. Those two frames take the RMS start error from
+  about 0.78 to 2.0 and 2.3 samples.
 - Under aligned load a far frame start leaves the history before its job
   reads it, and the FRAME then carries `far` and `lost` at the near peak.
   At 11 Msps, a 1/4 prefix and a first path 220 samples ahead this happened
@@ -233,9 +233,10 @@ test: the failing tests stay in the suite.
   These are estimates, not checked by an assertion.
 - Residual CFO misses 2% in single frames, after two attempts. Through the
   design at the stated length the worst frame is 3.04% (SUI-3) and 3.05%
-  (mobile), with an RMS of 0.429% and 0.508% and a 99.9th percentile of
-  2.11% and 2.24%. The first attempt weighted the lag-64 estimate in at
-  1/8. The second evaluated sums at `d_pk`, a lag-192 sum over section A
+  (mobile), and 12 of 7,980 and 17 of 7,974 frames lie over 2%, with an RMS
+  of 0.429% and 0.508% and a 99.9th percentile of 2.11% and 2.24%. The
+  first attempt weighted the lag-64 estimate in at 1/8. The second
+  evaluated sums at `d_pk`, a lag-192 sum over section A
   and a lag-128 refinement inside the fine-timing job on about 10,000
   model frames of each case (by a script that is not kept), and none gained
   more than 0.2%. The worst frames lie at 2 to 8 dB effective SNR with the
@@ -244,19 +245,32 @@ test: the failing tests stay in the suite.
   1.98% with no noise. Only an estimate of section A against section B on
   the known table gains (about 2.0% and 2.3% worst at ideal timing), and it
   would be a new datapath.
-- The stated-length target runs ran on commit 19ca627 and have not been
-  repeated in full on the final tree, where parts 0 to 3 of each (800 of
-  8,000 frames) pass with design and model alike. Changes since then that
-  can move their records: the search sample after a tracked frame (detection after a
-  frame), the section-B phase origin of the model (SYMBOL phase and
-  clipped carriers), the stated slip reach, the zero pilot angle (a window
-  of zeros no longer slips), the frame tag, the counters of records that
-  leave, the snapshot's zeros before a stream's first sample and the
-  equalizer's symmetric saturation. Of the runs' 80 parts, 40 failed on
-  SYMBOL records: 52 window-time differences after ambiguous slip
-  decisions (now marked ambiguous by the model), one record with a pilot
-  clamped at -8 (a design fault, fixed), and phase and edge-carrier
-  differences that follow from the CFO and `frac` bounds.
+- `target_mobile` part 7 fails on one subcarrier of stream 3, frame 9,
+  symbol 3, 274.5 LSB from the model at k = -95 against the 256 LSB bound.
+  This is a testbench fault, not a design fault. The 186 checked
+  subcarriers of that record lie within 8.0 LSB RMS and 44 LSB peak of the
+  model's values as they stand. The case file carries the model's `delta`
+  rounded to 1/128 sample (3 for an exact 3.48), so the block's `frac` of 4
+  looks a whole LSB away and the scoreboard turns the model by half an LSB
+  of `delta`. That moves this carrier, whose magnitude of 32,086 LSB is
+  close to full scale, by about 290 LSB. Writing the model's unrounded
+  `delta` to the case file would fix it. Every record whose `frac` is one
+  LSB from the model's rounded value (34 of the 738 compared in full in
+  that part) can take the same extra turn. We read this and the next case
+  from reruns of the two parts with a testbench change, not kept, that
+  prints every compared record's header and subcarriers.
+- `target_mobile` part 11 fails on stream 0, frame 39, symbol 2, whose
+  `frac` is 12 against the model's 19 (bound 4). The record should count as
+  ambiguous, but the model does not mark it. Its pilot pair sum nearly
+  cancels, to 2.2% of the sum of its four terms' magnitudes, and its pilots
+  at +13 and -63 lie about 9 and 7 dB under the noise (reliability fields 2
+  and 3, just above the weak-pilot rule). The block's pilots, read back
+  from its own subcarriers, have the model's signs and lie within 0.9% of
+  the model's values, and by the specification's formula they give
+  12.4/128 sample. A rounding difference under 1% thus moves `delta` by 7
+  LSB. The ambiguity rules of the specification need a margin on the size
+  of the pair sum as well. The record's phase and subcarriers pass their
+  checks, turned by the block's own `frac`.
 - About 7% of SUI-3 10 dB SYMBOL records are marked ambiguous by the model
   (a faded pilot, a sign decision within 2^-4 of its axis, a pair angle
   next to its wrap, or a phase carried from an ambiguous record) and are
