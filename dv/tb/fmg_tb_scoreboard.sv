@@ -151,6 +151,7 @@ module fmg_tb_scoreboard
     logic [63:0] stamp;
     longint unsigned index;
     real frac;
+    real delta;
     real cfo;
     real phase;
     int unsigned quality;
@@ -218,7 +219,7 @@ module fmg_tb_scoreboard
         automatic exp_symbol_t y;
         code = $sscanf(
             line,
-            "SYMBOL %d %d %h %d %e %e %e %d %d %h",
+            "SYMBOL %d %d %h %d %e %e %e %d %d %h %e",
             tid,
             number,
             stamp,
@@ -228,10 +229,12 @@ module fmg_tb_scoreboard
             phase,
             frame,
             ambiguous,
-            alternate
+            alternate,
+            delta
         );
-        // Older case files have no alternate window time
+        // Older case files have no alternate window time and no unrounded delta
         if (code == 9) alternate = stamp;
+        if (code < 11) delta = frac;
         if (code < 9 || tid >= NUM_SLOTS || exp_frames[tid].size() == 0 ||
             exp_frames[tid][$].frame != frame) begin
           error($sformatf("bad SYMBOL line in %s: %s", path, line));
@@ -240,7 +243,7 @@ module fmg_tb_scoreboard
         y.symbol = number;
         y.start_time = stamp;
         y.frac = real_to_lsb(frac, 128.0);
-        y.delta = frac;
+        y.delta = delta;
         y.cfo = real_to_lsb(cfo, 8192.0);
         y.phase = real_to_lsb(phase, 32768.0 / PI);
         y.ambiguous = 2'(ambiguous);

@@ -63,7 +63,10 @@ RECORD_FIELDS = {
         "tid", "frame", "start_time", "start_index", "frac", "cfo", "quality",
         "release", "peak_margin", "arrival_margin", "settled", "ambiguous", "lost",
     ),
-    "SYMBOL": ("tid", "symbol", "start_time", "start_index", "frac", "cfo", "phase", "frame", "ambiguous", "alternate_time"),
+    "SYMBOL": (
+        "tid", "symbol", "start_time", "start_index", "frac", "cfo", "phase", "frame", "ambiguous",
+        "alternate_time", "delta",
+    ),
     "SC": ("tid", "symbol", "k", "re", "im", "rel", "power"),
 }
 
@@ -102,6 +105,7 @@ def read_records(path):
                     record[name] = int(text)
             if parts[0] == "SYMBOL":
                 record.setdefault("alternate_time", record["start_time"])
+                record.setdefault("delta", record["frac"])
             records.append(record)
     return records
 

@@ -84,6 +84,9 @@ def stream_records(tid, result, times, arrival_cycles):
                     "frame": frame.frame_count,
                     "ambiguous": ambiguity_field(symbol),
                     "alternate_time": times[alternate],
+                    # unrounded, for the scoreboard's turn, but kept within half an
+                    # LSB of the field's range as the field itself is clipped
+                    "delta": float(np.clip(symbol.delta, -128.5 / 128, 127.5 / 128)),
                 }
             )
             re, im = carrier_field(symbol.values)
