@@ -14,8 +14,8 @@ metric and NCO lanes share or narrow their arithmetic, every result
 bit-identical. The units together went from 1,598,669 to 759,639 generic
 cells, and the full design now meets 425 MHz at synthesis (+164.1 ps at
 the slow corner). Sign-off (layouts and gate-level checks on the flow's
-netlist) has not been repeated on this tree, and two parts of its
-stated-length target runs fail (known issues), so it is not a release.
+netlist) has not been finished on this tree, and one part of its
+stated-length target runs fails (known issues), so it is not a release.
 The known issues list the targets it misses with their best figures, the
 checks that could not run on a machine of this size, and the limits a user
 must know.
@@ -105,7 +105,7 @@ are from the separate runs each row names.
 |---|---|---|---|
 | RMS start error against the model, SUI-3, 10 dB | within 1 sample, 2,000 frames on each of 4 streams | design 2.044 and model 2.044 samples over the 7,980 of 8,000 frames both found, with the same start on every frame. One frame with `far` set on a sidelobe lies 169 samples early, and without it the RMS is 0.774. All 40 parts pass | `dv/tb/targets.sh target_sui3 0 39 3` on commit e042b71 |
 | Starts inside the ISI-free window, SUI-3, 10 dB | at least 99% | 99.77%, design and model alike, same run | `dv/tb/targets.sh target_sui3 0 39 3` |
-| The same, mobile SUI-3 at 277.8 Hz, 10 dB | | design and model alike: 7,974 of 8,000 frames found with the same start on every frame, RMS start error 2.287 samples (one frame with a false `far` 192 samples early, 0.778 without it), 99.69% ISI-free. 38 of 40 parts pass, and the other two fail on one SYMBOL record each (known issues) | `dv/tb/targets.sh target_mobile 0 39 3` on commit e042b71 |
+| The same, mobile SUI-3 at 277.8 Hz, 10 dB | | design and model alike: 7,974 of 8,000 frames found with the same start on every frame, RMS start error 2.287 samples (one frame with a false `far` 192 samples early, 0.778 without it), 99.69% ISI-free. 38 of 40 parts passed, and two failed on one SYMBOL record each. Part 7 was a testbench fault and passes on commit 528dcfc, and part 11 still fails (known issues) | `dv/tb/targets.sh target_mobile 0 39 3` on commit e042b71, `dv/tb/targets.sh target_mobile 7 7 1` on commit 528dcfc |
 | Decision latency under 32-stream load | one constant, no variation | every FRAME of the no-drop run (6,400 on commit e042b71) and of `aligned32`, `load32` and `aligned32_far` at exactly 26,400 cycles. The SUI-3 and mobile runs check it on every FRAME as well | `dv/tb/targets.sh target_nodrop 0 9 2`, `make -C dv/tb test TESTS="aligned32 load32 aligned32_far"` |
 | Residual CFO, 10 dB | at most 2% of the spacing | SUI-3: RMS 0.429%, 99.9th percentile 2.11%, worst 3.04% over 7,980 frames, 12 of them over 2%. Mobile SUI-3: RMS 0.508%, 99.9th percentile 2.24%, worst 3.05% over 7,974 frames, 17 of them over 2%. Design and model alike. Missed per frame (known issues) | the two runs above |
 | Equalized-carrier error by level, SUI-1, 30 dB | within 64 LSB RMS and 256 LSB peak | worst record RMS and peak at 0, -9, -18, -27, -36, -45, -54 and -63 dB: 12.6/50, 10.0/34, 11.4/59, 9.1/37, 12.0/38, 15.8/115, 10.8/38 and 9.3/39 LSB. Frames were found at every level, so the sweep did not reach a level where detection stops | `make -C dv/tb test TESTS=level_sweep` |
@@ -251,20 +251,16 @@ test: the failing tests stay in the suite.
   1.98% with no noise. Only an estimate of section A against section B on
   the known table gains (about 2.0% and 2.3% worst at ideal timing), and it
   would be a new datapath.
-- `target_mobile` part 7 fails on one subcarrier of stream 3, frame 9,
-  symbol 3, 274.5 LSB from the model at k = -95 against the 256 LSB bound.
-  This is a testbench fault, not a design fault. The 186 checked
-  subcarriers of that record lie within 8.0 LSB RMS and 44 LSB peak of the
-  model's values as they stand. The case file carries the model's `delta`
-  rounded to 1/128 sample (3 for an exact 3.48), so the block's `frac` of 4
-  looks a whole LSB away and the scoreboard turns the model by half an LSB
-  of `delta`. That moves this carrier, whose magnitude of 32,086 LSB is
-  close to full scale, by about 290 LSB. Writing the model's unrounded
-  `delta` to the case file would fix it. Every record whose `frac` is one
-  LSB from the model's rounded value (34 of the 738 compared in full in
-  that part) can take the same extra turn. We read this and the next case
-  from reruns of the two parts with a testbench change, not kept, that
-  prints every compared record's header and subcarriers.
+- The stated-length runs on commit e042b71 failed `target_mobile` part 7
+  on one subcarrier of stream 3, frame 9, symbol 3, 274.5 LSB from the
+  model at k = -95 against the 256 LSB bound. That was a testbench fault.
+  The case file carried the model's `delta` rounded to 1/128 sample (3 for
+  an exact 3.48), so the block's `frac` of 4 looked a whole LSB away and the
+  scoreboard turned the model by half an LSB of `delta`, about 290 LSB on
+  that near-full-scale carrier. The case file now carries the unrounded
+  `delta` as well, and part 7 passes with it on commit 528dcfc, as do parts
+  0 to 3 of both the SUI-3 and the mobile run. The other 70 passing parts
+  have not been run again with that change.
 - `target_mobile` part 11 fails on stream 0, frame 39, symbol 2, whose
   `frac` is 12 against the model's 19 (bound 4). The record should count as
   ambiguous, but the model does not mark it. Its pilot pair sum nearly
