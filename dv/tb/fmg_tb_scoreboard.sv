@@ -219,7 +219,7 @@ module fmg_tb_scoreboard
         automatic exp_symbol_t y;
         code = $sscanf(
             line,
-            "SYMBOL %d %d %h %d %e %e %e %d %d %h %e",
+            "SYMBOL %d %d %h %d %e %e %e %d %d %h",
             tid,
             number,
             stamp,
@@ -229,12 +229,14 @@ module fmg_tb_scoreboard
             phase,
             frame,
             ambiguous,
-            alternate,
-            delta
+            alternate
         );
-        // Older case files have no alternate window time and no unrounded delta
+        // Older case files have no alternate window time and no unrounded delta.
+        // The delta is read apart, because Verilator's $sscanf gives -1 for the
+        // whole line when the input ends before the last conversion.
         if (code == 9) alternate = stamp;
-        if (code < 11) delta = frac;
+        delta = frac;
+        if (code == 10) void'($sscanf(line, "SYMBOL %*d %*d %*h %*d %*e %*e %*e %*d %*d %*h %e", delta));
         if (code < 9 || tid >= NUM_SLOTS || exp_frames[tid].size() == 0 ||
             exp_frames[tid][$].frame != frame) begin
           error($sformatf("bad SYMBOL line in %s: %s", path, line));
