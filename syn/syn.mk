@@ -89,27 +89,29 @@ PNR_LOGS = $(SYN_PNR)/logs/asap7/fmg_ofdmrx/$(PNR_RUN_VARIANT)
 pnr-check:
 	@syn/check_layout.py $(PNR_REPORTS) $(PNR_LOGS)
 
-# Gate-level checks of one small build, outside CI: the netlist from X
-# through reset in Icarus, then one top-level test in Verilator
+# Gate-level checks of the netlist that make synth writes for one small
+# build, outside CI: the netlist from X through reset in Icarus, then one
+# top-level test in Verilator
 GATES_STREAMS ?= 1
 GATES_WIDTH ?= 16
 GATES_TEST ?= single_smoke
 GATES_TIMEOUT ?= 3600
 GATES_BUILD := s$(GATES_STREAMS)$(if $(filter-out 16,$(GATES_WIDTH)),w$(GATES_WIDTH))
-GATES_VARIANT ?= gates_$(GATES_BUILD)
-SYN_GATES := $(SYN_BUILD)/$(GATES_VARIANT)
-GATES_OWN_NETLIST := $(SYN_GATES)/netlist_cells.v
+SYN_GATES := $(SYN_BUILD)/gates_$(GATES_BUILD)
 GATES_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATES_MACROS := $(addprefix rtl/,$(shell sed 's|^rtl/||' rtl/macros/fmg_asap7_macros.f))
 GATES_TB := $(addprefix dv/tb/,fmg_tb_pkg.sv fmg_tb_channelizer.sv fmg_tb_apb_master.sv \
   fmg_tb_demapper.sv fmg_tb_scoreboard.sv fmg_tb_top.sv)
 
-# A netlist made by another run of the flow can be checked in place of our
-# own, for example the full design's after make synth:
-# make gates GATES_NETLIST=build/synth/full/results/asap7/fmg_ofdmrx/base/1_2_yosys.v
-#   GATES_STREAMS=32 GATES_TEST=aligned32
-GATES_NETLIST ?= $(GATES_OWN_NETLIST)
+# The netlist is the one that make synth writes for the same build, at one
+# stream make synth SYN_PARAMS="NUM_STREAMS 1" SYN_VARIANT=base_s1.
+# GATES_NETLIST can name another, for example one made on a copy of the tree.
+GATES_SYN_VARIANT := $(if $(filter s32,$(GATES_BUILD)),base,base_$(GATES_BUILD))
+GATES_SYN_PARAMS := NUM_STREAMS $(GATES_STREAMS)$(if $(filter-out 16,$(GATES_WIDTH)), SAMPLE_W $(GATES_WIDTH))
+GATES_SYN_DIR := $(SYN_BUILD)/$(if $(filter base,$(GATES_SYN_VARIANT)),full,$(GATES_SYN_VARIANT))
+GATES_NETLIST ?= $(GATES_SYN_DIR)/results/asap7/fmg_ofdmrx/$(GATES_SYN_VARIANT)/1_2_yosys.v
+GATES_STAT = $(subst /results/,/reports/,$(dir $(GATES_NETLIST)))synth_stat.txt
 
 # One variable of the flow's ASAP7 setup, as the flow itself resolves it
 gates_flow_var = $$(cd $(SYN_GATES) && $(SYN_FLOW) WORK_HOME=$(SYN_GATES) print-$(1) | \
@@ -119,48 +121,34 @@ gates_flow_var = $$(cd $(SYN_GATES) && $(SYN_FLOW) WORK_HOME=$(SYN_GATES) print-
 
 gates: gates-test-line gates-reset gates-test
 
-# The test's line in tests.txt must name the build of the netlist. This is
-# checked first, to avoid finding out after the synthesis.
+# The test's line in tests.txt must name the build of the netlist
 gates-test-line:
 	@awk -v test=$(GATES_TEST) -v build=$(GATES_BUILD) '$$1 == test { found = 1; \
 	  if ($$2 != build) { print "FAIL: gates_" test " runs on build " $$2 ", netlist is " build; exit 1 } } \
 	  END { if (!found) { print "FAIL: gates_" test " not in dv/tb/tests.txt"; exit 1 } }' dv/tb/tests.txt
 
-# Our own netlist comes from yosys with the flow's front end, Liberty files,
-# flop mapping and tie cells, but keeps the module hierarchy and maps with a
-# single ABC round. The flow itself does not finish on this build (see
-# syn/gates_synth.tcl).
-gates-netlist: syn-tree
+# The synthesis takes about an hour at one stream, so it is left to make
+# synth rather than started from here
+gates-netlist:
 	@mkdir -p $(SYN_GATES)
-ifeq ($(GATES_NETLIST),$(GATES_OWN_NETLIST))
-	@echo "gates: synthesis of NUM_STREAMS=$(GATES_STREAMS) SAMPLE_W=$(GATES_WIDTH), log in $(SYN_GATES)/synth.log"
-	@start=$$(date +%s); \
-	FMG_LIBS="$(call gates_flow_var,WC_LIB_FILES)" \
-	FMG_DONT_USE="$(call gates_flow_var,DONT_USE_CELLS)" \
-	FMG_MACROS="$(call gates_flow_var,FMG_MACROS)" \
-	FMG_TIEHI="$(call gates_flow_var,TIEHI_CELL_AND_PORT)" \
-	FMG_TIELO="$(call gates_flow_var,TIELO_CELL_AND_PORT)" \
-	FMG_TOP=fmg_ofdmrx FMG_PARAMS="NUM_STREAMS $(GATES_STREAMS) SAMPLE_W $(GATES_WIDTH)" \
-	FMG_SOURCES="$(addprefix $(SYN_TREE)/,$(shell cat rtl/fmg_ofdmrx.f))" \
-	FMG_REPORT=$(SYN_GATES)/synth_stat.txt FMG_NETLIST=$(GATES_NETLIST) TMPDIR=/tmp \
-	  $(YOSYS) -c syn/gates_synth.tcl > $(SYN_GATES)/synth.log 2>&1 || \
-	  { tail -n 30 $(SYN_GATES)/synth.log; echo "FAIL: gates synthesis"; exit 1; }; \
-	echo "gates: synthesis took $$(( ($$(date +%s) - start) / 60 )) minutes"
-	@grep -E 'cells$$|Chip area' $(SYN_GATES)/synth_stat.txt | tail -n 2
-else
-	@test -f $(GATES_NETLIST) || { echo "FAIL: gates netlist $(GATES_NETLIST) not found"; exit 1; }
-	@echo "gates: checking $(GATES_NETLIST) as NUM_STREAMS=$(GATES_STREAMS) SAMPLE_W=$(GATES_WIDTH)"
-endif
+	@test -f $(GATES_NETLIST) || { echo "FAIL: gates netlist $(GATES_NETLIST) not found," \
+	  "make synth SYN_PARAMS=\"$(GATES_SYN_PARAMS)\" SYN_VARIANT=$(GATES_SYN_VARIANT) writes it"; exit 1; }
+	@echo "gates: $(GATES_NETLIST) as NUM_STREAMS=$(GATES_STREAMS) SAMPLE_W=$(GATES_WIDTH)"
+	@if [ -f $(GATES_STAT) ]; then grep -E 'cells$$|Chip area' $(GATES_STAT) | tail -n 2; fi
 
 # Icarus keeps the PDK's own cell models, because their UDPs decide how an
 # X passes through a cell
 gates-reset: gates-netlist
-	@iverilog -g2012 -o $(SYN_GATES)/reset.vvp -s fmg_gates_reset_tb $(GATES_CELLS) \
+	@/usr/bin/time -f 'gates: Icarus build took %e s and %M kB' -o $(SYN_GATES)/reset.build.time \
+	  iverilog -g2012 -o $(SYN_GATES)/reset.vvp -s fmg_gates_reset_tb $(GATES_CELLS) \
 	  $(GATES_MACROS) $(GATES_NETLIST) syn/fmg_gates_reset_tb.sv > $(SYN_GATES)/reset.build.log 2>&1 || \
-	  { tail -n 20 $(SYN_GATES)/reset.build.log; echo "FAIL: gates_reset build"; exit 1; }
-	@timeout $(GATES_TIMEOUT) vvp -n $(SYN_GATES)/reset.vvp > $(SYN_GATES)/reset.log 2>&1; \
+	  { tail -n 20 $(SYN_GATES)/reset.build.log; echo "FAIL: gates_reset build"; exit 1; }; \
+	cat $(SYN_GATES)/reset.build.time
+	@/usr/bin/time -f 'gates: Icarus run took %e s and %M kB' -o $(SYN_GATES)/reset.time \
+	  timeout $(GATES_TIMEOUT) vvp -n $(SYN_GATES)/reset.vvp > $(SYN_GATES)/reset.log 2>&1; \
 	status=$$?; \
 	grep -E '^(INFO|ERROR|PASS|FAIL)' $(SYN_GATES)/reset.log | head -n 20; \
+	cat $(SYN_GATES)/reset.time; \
 	if [ $$status -ne 0 ] || ! grep -q '^PASS: gates_reset$$' $(SYN_GATES)/reset.log; then \
 	  echo "FAIL: gates_reset exit status $$status (log in $(SYN_GATES)/reset.log)"; exit 1; \
 	fi
@@ -176,23 +164,28 @@ define gates_run
 	  python3 dv/model/gen_cases.py --case $$case_name --out $(SYN_GATES)/cases > /dev/null || exit 1; \
 	fi; \
 	log=$(1)/$(GATES_TEST).log; \
-	timeout $(GATES_TIMEOUT) $(1)/Vfmg_tb_top +test=$(GATES_TEST) +case=$$path "$$@" \
+	/usr/bin/time -f 'gates: the test took %e s and %M kB' -o $(1)/$(GATES_TEST).time \
+	  timeout $(GATES_TIMEOUT) $(1)/Vfmg_tb_top +test=$(GATES_TEST) +case=$$path "$$@" \
 	  +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed +verilator+quiet > $$log 2>&1; \
 	status=$$?; \
 	grep -E '^INFO: [0-9]+ cycles|^(PASS|FAIL): ' $$log | tail -n 3; \
+	cat $(1)/$(GATES_TEST).time; \
 	if [ $$status -ne 0 ] || ! tail -n 1 $$log | grep -q '^PASS: $(GATES_TEST)$$'; then \
 	  echo "FAIL: $(2) exit status $$status (log in $$log)"; exit 1; \
 	fi; \
 	echo "PASS: $(2)"
 endef
 
-# Verilator builds the netlist against one-line models of the cells, made
-# from the Liberty functions and proved against yosys's reading of them.
-# On the PDK's own models, with their UDPs and timing checks, it takes about
-# twice as long and half as much memory again. The C++ is compiled at -O0,
-# which roughly halves the build. The netlist goes behind a wrapper with the
-# RTL's name and parameters.
-gates-test: gates-test-line gates-netlist
+# The top-level test runs in Verilator, because Icarus 13 rejects both the
+# testbench and fmg_pkg. Verilator builds the netlist against one-line
+# models of the cells, made from the Liberty functions and proved against
+# yosys's reading of them. On the PDK's own models, with their UDPs and
+# timing checks, it takes about twice as long and half as much memory
+# again. The C++ is compiled at -O0, which roughly halves the build. The
+# netlist goes behind a wrapper with the RTL's name and parameters.
+GATES_JOBS ?= 2
+
+gates-test: gates-test-line gates-netlist syn-tree
 	@libs="$(call gates_flow_var,WC_NLDM_LIB_FILES)"; \
 	syn/gates_cells.py $$libs > $(SYN_GATES)/cells.v && \
 	FMG_CELL_LIBS="$$libs" FMG_CELLS=$(SYN_GATES)/cells.v \
@@ -201,8 +194,8 @@ gates-test: gates-test-line gates-netlist
 	@grep '^INFO' $(SYN_GATES)/cells.log
 	@sed 's/^module fmg_ofdmrx(/module fmg_ofdmrx_netlist(/' $(GATES_NETLIST) > $(SYN_GATES)/netlist.v
 	@echo "gates: Verilator build, log in $(SYN_GATES)/tb.build.log"
-	@start=$$(date +%s); \
-	$(VERILATOR) --binary --timing --assert -j 2 --top-module fmg_tb_top \
+	@/usr/bin/time -f 'gates: Verilator build took %e s and %M kB' -o $(SYN_GATES)/tb.build.time \
+	  $(VERILATOR) --binary --timing --assert -j $(GATES_JOBS) --top-module fmg_tb_top \
 	  -Wno-fatal -Wno-lint -Wno-style --timescale 1ps/1ps --x-assign unique --x-initial unique \
 	  --output-split 20000 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	  -GNUM_STREAMS=$(GATES_STREAMS) -GSAMPLE_W=$(GATES_WIDTH) \
@@ -210,8 +203,8 @@ gates-test: gates-test-line gates-netlist
 	  --Mdir $(SYN_GATES)/tb -o Vfmg_tb_top rtl/fmg_pkg.sv $(SYN_GATES)/cells.v $(GATES_MACROS) \
 	  $(SYN_GATES)/netlist.v syn/fmg_ofdmrx_gates.sv $(GATES_TB) \
 	  > $(SYN_GATES)/tb.build.log 2>&1 || \
-	  { tail -n 20 $(SYN_GATES)/tb.build.log; echo "FAIL: gates_$(GATES_TEST) build"; exit 1; }; \
-	echo "gates: Verilator build took $$(( ($$(date +%s) - start) / 60 )) minutes"
+	  { tail -n 20 $(SYN_GATES)/tb.build.log; echo "FAIL: gates_$(GATES_TEST) build"; exit 1; }
+	@cat $(SYN_GATES)/tb.build.time
 	$(call gates_run,$(SYN_GATES)/tb,gates_$(GATES_TEST))
 
 # The same test on the RTL with the macro models in place of the behavioural
