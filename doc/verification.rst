@@ -203,61 +203,100 @@ engine and the NCO coefficient clamp, which the present lane no longer has.
 Gate-level checks
 -----------------
 
-``make gates`` takes a synthesized netlist of one small build through two
-checks. Icarus runs ``syn/fmg_gates_reset_tb.sv`` on the netlist with the
-PDK's own cell models, starting with every flop and RAM word at X, and
-fails when ``m_axis_tvalid``, ``m_axis_tlast``, ``m_axis_tuser``,
-``pready``, ``pslverr`` or ``irq`` is unknown in any cycle from the third
-clock edge in reset to the 400th cycle after its release. Verilator then
-runs one top-level test (``single_smoke`` by default) on the same netlist
-behind ``syn/fmg_ofdmrx_gates.sv``, which gives it the RTL's module name
-and parameters, so the top-level testbench is used unchanged.
+``make gates`` takes the netlist that ``make synth`` writes for one small
+build through two checks. Icarus runs ``syn/fmg_gates_reset_tb.sv`` on the
+netlist with the PDK's own cell models and the macro models in
+``rtl/macros``, starting with every flop and RAM word at X, and fails when
+``m_axis_tvalid``, ``m_axis_tlast``, ``m_axis_tuser``, ``pready``,
+``pslverr`` or ``irq`` is unknown in any cycle from the third clock edge in
+reset to the 400th cycle after its release. Verilator then runs one
+top-level test (``single_smoke`` by default) on the same netlist behind
+``syn/fmg_ofdmrx_gates.sv``, which gives it the RTL's module name and
+parameters, so the top-level testbench is used unchanged.
+
+The netlist is the flow's own, with the hierarchy kept and the RAM macros
+as black boxes that the macro models fill. For the one-stream build it is
+made with::
+
+   make synth SYN_PARAMS="NUM_STREAMS 1" SYN_VARIANT=base_s1
+
+and ``make gates`` reads it from that run's results folder. The synthesis
+takes close to two hours, so ``make gates`` does not start it. It fails
+with the command above when the netlist is missing.
 
 Both steps run outside CI. The variables are:
 
-==================== ================ ==================================================
-Variable             Default          Meaning
-==================== ================ ==================================================
-``GATES_STREAMS``    1                ``NUM_STREAMS`` of the netlist
-``GATES_WIDTH``      16               ``SAMPLE_W`` of the netlist
-``GATES_TEST``       ``single_smoke`` top-level test, whose build in ``tests.txt`` must
-                                      match the two above
-``GATES_NETLIST``    our own          a netlist made elsewhere, for example by
-                                      ``make synth``
-``GATES_TIMEOUT``    3600             seconds allowed for each simulation
-==================== ================ ==================================================
+==================== ================= ==================================================
+Variable             Default           Meaning
+==================== ================= ==================================================
+``GATES_STREAMS``    1                 ``NUM_STREAMS`` of the netlist
+``GATES_WIDTH``      16                ``SAMPLE_W`` of the netlist
+``GATES_TEST``       ``single_smoke``  top-level test, whose build in ``tests.txt`` must
+                                       match the two above
+``GATES_NETLIST``    ``make synth``'s  another netlist of the same build, for example
+                     netlist           one made on a copy of the tree
+``GATES_TIMEOUT``    3600              seconds allowed for each simulation
+``GATES_JOBS``       2                 Verilator's threads and compile jobs
+==================== ================= ==================================================
 
-The flow does not finish a one-stream synthesis here. Flat, it hands ABC
-about 900,000 gates, which did not finish in 46 minutes, and its
-hierarchical mode crashes in ``opt_clean``. So by default we synthesize
-with ``syn/gates_synth.tcl``, which reads the design the way the flow does
-and maps it to the same ASAP7 Liberty files with the same flop mapping and
-tie cells. It keeps the module hierarchy, so that ABC maps one module at a
-time, runs only the generic steps that mapping needs and leaves the logic
-optimization to a single ABC round. The netlist is not the one the flow
-would make, but it is a netlist of the same RTL on the same cells. On
-``fmg_regs`` at one stream it gives 8,524 cells, where the flow gave 9,057
-on an earlier tree.
+The top-level test runs in Verilator because Icarus 13 cannot compile it.
+It rejects the packed array parameter in ``fmg_pkg`` and, in the
+testbench, among others a ``foreach`` over one element of an array of
+queues and an ``automatic`` variable in an ``always`` block. Icarus would also be far too slow. On the flow's
+``fmg_cfo`` netlist (19,604 cells, ``make synth SYN_TOP=fmg_cfo``) it ran
+2,015 idle cycles in 18 s, where Verilator took 0.02 s after a 30 s build
+in 333 MB. At that rate the 365,000 cycles of ``single_smoke`` on the
+one-stream netlist would take Icarus about a day.
 
 For Verilator we do not use the PDK's Verilog cell models.
 ``syn/gates_cells.py`` writes a one-line model of every standard cell from
 its Liberty function, and ``syn/gates_cells.tcl`` proves each one
 equivalent in yosys to yosys's own reading of the Liberty file, flops and
-latches included. On the 8-stream output buffer netlist (10,478 cells),
-Verilator took 86 s and 195 MB with these models, 101 s and 249 MB with
-the netlist flattened to plain gates, and 206 s and 318 MB with the PDK's
-models, all with the C++ at ``-O0`` and on a loaded machine. Icarus keeps
-the PDK's models, because their UDPs decide how an X passes through a
-cell.
+latches included (192 cells). On the 8-stream output buffer netlist
+(10,478 cells), Verilator took 86 s and 195 MB with these models, 101 s and
+249 MB with the netlist flattened to plain gates, and 206 s and 318 MB with
+the PDK's models, all with the C++ at ``-O0`` and on a loaded machine.
+Icarus keeps the PDK's models, because their UDPs decide how an X passes
+through a cell.
 
-We have not yet run ``make gates`` to the end on the one-stream build, so
-neither check has a result. With yosys's full generic script the synthesis
-was stopped after 65 minutes, still in its optimization after
-``techmap``, to free memory on a machine shared with the full-design
-synthesis. With the present script it reached ``techmap`` in about 4
-minutes, and both runs were stopped from outside while memory was short,
-the first after 10 minutes (6 GB, in the ``opt_clean`` that follows
-``dfflibmap``) and the second after 15 minutes (5.5 GB). The output buffer figures come
-to about 17 kB of Verilator memory a cell, which is 7 GB for the
-fine-timing engine alone (about 420,000 cells in the flow) and well over
-10 GB for the whole one-stream build.
+Results
+~~~~~~~
+
+The netlist is from ``make synth SYN_PARAMS="NUM_STREAMS 1"
+SYN_VARIANT=base_s1`` on commit e042b71. It has 771,866 cells
+(138,555 um2) by the flow's ``synth_stat`` report, and the synthesis took
+1 hour 48 minutes. The checks ran with ``make gates-reset`` and ``make
+gates-test GATES_JOBS=1``, with ``GATES_NETLIST`` naming that netlist, on
+the loaded 8-core machine.
+
+==================== ======================== ============= ==================================
+Step                 Time                     Peak memory   Result
+==================== ======================== ============= ==================================
+Icarus build         213 s                    8.8 GB        compiles
+Reset check          412 s for 416 cycles     3.3 GB        passes, every control output
+                                                            known in all 413 cycles checked
+Verilator build      stopped after 47 min     6.9 GB        did not finish
+``single_smoke``     not run                                no result
+==================== ======================== ============= ==================================
+
+The top-level test has no result, so the gate-level sign-off is not
+complete. The Verilator build was stopped in its inline stage, which
+merges every cell instance into its parent and grows with about the
+square of the number of instances. Verilator's own stage times
+(``--stats``, lint only) show it: 3.3 s of 20.8 s on the ``fmg_cfo``
+netlist (19,604 cells) and 47 s of 128 s on the ``fmg_correlator`` netlist
+(64,194 cells, ``make synth SYN_TOP=fmg_correlator``). Carried on to
+771,866 cells that is about three hours for this stage alone. With
+``-fno-inline`` the time moves to the scope and link stages, which grow
+the same way (190 s of 266 s on the correlator). A netlist that yosys has
+flattened first, with the cells replaced by the models from
+``syn/gates_cells.py``, has no instances left to inline. On the correlator
+that took 43 s in yosys and 137 s in Verilator (1.5 GB) with no stage
+over 11 s, so it is the way to try next. It used about 23 kB a cell,
+which would be some 18 GB at this size, so it needs a machine that is not
+shared with layout runs.
+
+To check that the reset testbench can fail, the same Icarus setup was run
+on the ``fmg_cfo`` netlist with ``sched_cfo_valid`` held at X after reset,
+and ``cfo_ft_valid`` was unknown in 1,968 of 2,015 cycles. That testbench
+is not kept.

@@ -127,8 +127,8 @@ gates-test-line:
 	  if ($$2 != build) { print "FAIL: gates_" test " runs on build " $$2 ", netlist is " build; exit 1 } } \
 	  END { if (!found) { print "FAIL: gates_" test " not in dv/tb/tests.txt"; exit 1 } }' dv/tb/tests.txt
 
-# The synthesis takes about an hour at one stream, so it is left to make
-# synth rather than started from here
+# The synthesis takes close to two hours at one stream, so it is left to
+# make synth rather than started from here
 gates-netlist:
 	@mkdir -p $(SYN_GATES)
 	@test -f $(GATES_NETLIST) || { echo "FAIL: gates netlist $(GATES_NETLIST) not found," \
@@ -182,7 +182,10 @@ endef
 # yosys's reading of them. On the PDK's own models, with their UDPs and
 # timing checks, it takes about twice as long and half as much memory
 # again. The C++ is compiled at -O0, which roughly halves the build. The
-# netlist goes behind a wrapper with the RTL's name and parameters.
+# netlist goes behind a wrapper with the RTL's name and parameters. Note
+# that Verilator's inline stage grows with about the square of the number
+# of cell instances, so the one-stream netlist (771,866 cells) needs hours
+# to build.
 GATES_JOBS ?= 2
 
 gates-test: gates-test-line gates-netlist syn-tree

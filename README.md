@@ -82,7 +82,7 @@ make lint elab test coverage formal mutants
 | `make synth` | ORFS synthesis, hierarchical, of the full design or of one unit (`SYN_TOP=fmg_cfo`), setup timed at the slow corner and hold at the fast one, with a table by unit (not in CI) |
 | `make pnr` | ORFS layout of one unit at reduced size from the same config and SDC, then `make pnr-check` (not in CI) |
 | `make pnr-check` | reads a layout run's own reports and fails on a missing report, an unrouted net, a router DRC violation or negative setup or hold slack |
-| `make gates` | a one-stream netlist (`syn/gates_synth.tcl`) from X through reset in Icarus, then one top-level test in Verilator on cell models made from the Liberty files (not in CI) |
+| `make gates` | the one-stream netlist that `make synth SYN_PARAMS="NUM_STREAMS 1" SYN_VARIANT=base_s1` writes, from X through reset in Icarus, then one top-level test in Verilator on cell models made from the Liberty files (not in CI) |
 | `make gates-macros` | the RTL with the ASAP7 macro models through the gate-level test's case (not in CI) |
 | `dv/tb/targets.sh` | the long target runs, parts in parallel (not in CI) |
 
@@ -119,6 +119,7 @@ are from the separate runs each row names.
 | Layout, `fmg_ingress` at 32 streams | every net routed, no DRC, no negative slack | 2,065 cells, routed with 0 DRC violations, worst setup slack +1,313 ps, worst hold slack +0.8 ps (worst over the slow and fast corners) | `make pnr PNR_TOP=fmg_ingress PNR_PARAMS="NUM_STREAMS 32" PNR_VARIANT=pnr_ingress_s32` |
 | Layouts of small units | every net routed, no DRC, no negative slack | `fmg_ref_ram` 103 cells, setup +1,488 ps, hold +35.2 ps. One FFT SDF stage (DELAY 128) 748 cells, +1,252 / +17.0 ps. `fmg_ft_queue` 98 cells, +1,497 / +7.6 ps. `fmg_fft_reorder` 749 cells, +1,259 / +20.8 ps. `fmg_out_buf` at 8 streams 10,478 cells (15,201 placed, 12 macros, 153 minutes of flow), +392.1 / +2.0 ps. All routed with 0 DRC on commit 19ca627. `fmg_cfo` 21,942 cells (26,821 placed, 10 macros, 4,270 um2, 43.9% utilization, 133 minutes of flow), +1,169.1 / +34.2 ps, on commit bdab017. The slack is the worst over the slow and fast corners | `make pnr PNR_TOP=fmg_ref_ram PNR_PARAMS="" PNR_VARIANT=pnr_ref_ram CORE_UTILIZATION=20`, and likewise `PNR_TOP=fmg_fft_sdf_stage PNR_PARAMS="DELAY 128 IN_W 19 MINUS_J 0"`, `PNR_TOP=fmg_ft_queue`, `PNR_TOP=fmg_fft_reorder` `PNR_TOP=fmg_out_buf PNR_PARAMS="NUM_STREAMS 8"` and `PNR_TOP=fmg_cfo PNR_PARAMS="" PNR_VARIANT=pnr_cfo` |
 | RTL with the ASAP7 macro models | passes | `single_smoke` (1 stream) and `aligned32` (32 streams) pass, after the RAM wrapper lost its read hold in the history and reorder banks | `make gates-macros`, `make gates-macros GATES_STREAMS=32 GATES_TEST=aligned32` |
+| Gate-level checks, one-stream netlist | from X, every control output known after reset, and one top-level test passes | reset check passes: every control output known in all 413 cycles checked, on the flow's 771,866-cell netlist with the PDK's cell models (Icarus build 213 s and 8.8 GB, run 412 s and 3.3 GB). `single_smoke` has no result, because its Verilator build was stopped after 47 minutes in the inline stage (known issues) | `make gates-reset`, `make gates-test GATES_JOBS=1` with `GATES_NETLIST` naming the netlist of `make synth SYN_PARAMS="NUM_STREAMS 1" SYN_VARIANT=base_s1` on commit e042b71 |
 | Simulation speed | | 10,000 to 19,000 cycles/s a run with five runs side by side on a loaded 8-core machine | `make -C dv/tb test` (`build/tb/results.txt`) |
 | Target run time | | `target_sui3` and `target_mobile`, 40 parts (8,000 frames) each, side by side with 4 jobs each, in about 100 minutes, and `target_nodrop` 10 parts in 13 minutes with 3 jobs, on the shared 8-core machine | `dv/tb/targets.sh` |
 | CI time | half an hour | 23 minutes for release 1.0, not measured on this tree | `.ci/run` |
@@ -298,19 +299,18 @@ test: the failing tests stay in the suite.
   `fmg_chan_inverse` 21,964 at 1 stream, `fmg_cordic` 13,982, `fmg_correlator_norm` 10,077,
   `fmg_ft_decide` 9,118). A 22,000-cell unit took 133 minutes of flow
   here.
-- The gate-level checks have not run on a netlist of the block. The flow
-  does not finish a one-stream synthesis here, so `make gates` synthesizes
-  with `syn/gates_synth.tcl` (hierarchy kept, one ABC mapping round). Its
-  one-stream netlist took 26 minutes and has 2,393,692 cells
-  (327,035 um2), and Icarus's compiler passed 20 GB on it and was stopped,
-  so neither the reset check nor the top-level test fits this 23 GB
-  machine. The reset check from X passes on two unit netlists that
-  between them drive all six control outputs (`fmg_out_buf` at 8 streams
-  from the flow and `fmg_regs` at 1 stream from `gates_synth.tcl`, 413
-  cycles, none unknown), by a testbench that is not kept. Verilator needed
-  about 17 kB a cell on the 10,478-cell netlist. The 192 cell models that
-  `syn/gates_cells.py` writes from the Liberty functions are proved
-  against yosys's reading of the Liberty files.
+- The gate-level top-level test has not run. `make gates` takes the
+  flow's one-stream netlist (771,866 cells, 1 hour 48 minutes of
+  `make synth SYN_PARAMS="NUM_STREAMS 1" SYN_VARIANT=base_s1` on commit
+  e042b71), and its reset check passes in Icarus. The Verilator build for
+  `single_smoke` was stopped after 47 minutes at 6.9 GB, still in
+  Verilator's inline stage, which grows with about the square of the
+  number of cell instances (3.3 s at 19,604 cells, 47 s at 64,194) and
+  would need about three hours here. Icarus 13 cannot compile the
+  top-level testbench. A netlist flattened by yosys onto the cell models
+  avoids the stage (137 s and 1.5 GB in Verilator on the 64,194-cell
+  correlator netlist) but would need about 18 GB at this size. The
+  verification plan gives the figures.
 - The generic area misses its budgets in four units, after two attempts on
   the fine-timing engine (a lag-serial cross-correlation with a smaller
   metric and NCO lanes, then carry-save trees and squarers): the engine is
