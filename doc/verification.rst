@@ -293,8 +293,9 @@ flattened first, with the cells replaced by the models from
 ``syn/gates_cells.py``, has no instances left to inline. On the correlator
 that took 43 s in yosys and 137 s in Verilator (1.5 GB) with no stage
 over 11 s, so it is the way to try next. It used about 23 kB a cell,
-which would be some 18 GB at this size, so it needs a machine that is not
-shared with layout runs.
+which would be some 18 GB at this size, and yosys alone ran out of a
+9 GB memory limit after 310 s while flattening the one-stream netlist, so
+it needs a machine that is not shared with layout runs.
 
 To check that the reset testbench can fail, the same Icarus setup was run
 on the ``fmg_cfo`` netlist with ``sched_cfo_valid`` held at X after reset,

@@ -309,8 +309,9 @@ test: the failing tests stay in the suite.
   would need about three hours here. Icarus 13 cannot compile the
   top-level testbench. A netlist flattened by yosys onto the cell models
   avoids the stage (137 s and 1.5 GB in Verilator on the 64,194-cell
-  correlator netlist) but would need about 18 GB at this size. The
-  verification plan gives the figures.
+  correlator netlist) but would need about 18 GB at this size, and
+  yosys ran out of a 9 GB limit flattening it. The verification plan
+  gives the figures.
 - The generic area misses its budgets in four units, after two attempts on
   the fine-timing engine (a lag-serial cross-correlation with a smaller
   metric and NCO lanes, then carry-save trees and squarers): the engine is
