@@ -242,11 +242,12 @@ Variable             Default           Meaning
 The top-level test runs in Verilator because Icarus 13 cannot compile it.
 It rejects the packed array parameter in ``fmg_pkg`` and, in the
 testbench, among others a ``foreach`` over one element of an array of
-queues and an ``automatic`` variable in an ``always`` block. Icarus would also be far too slow. On the flow's
-``fmg_cfo`` netlist (19,604 cells, ``make synth SYN_TOP=fmg_cfo``) it ran
-2,015 idle cycles in 18 s, where Verilator took 0.02 s after a 30 s build
-in 333 MB. At that rate the 365,000 cycles of ``single_smoke`` on the
-one-stream netlist would take Icarus about a day.
+queues and an ``automatic`` variable in an ``always`` block. Icarus would
+also be far too slow. On the flow's ``fmg_cfo`` netlist (19,604 cells,
+``make synth SYN_TOP=fmg_cfo``) it ran 2,015 idle cycles in 18 s, where
+Verilator took 0.02 s after a 30 s build in 333 MB. The reset check below
+ran 416 cycles of the one-stream netlist in 412 s, load included, so the
+365,000 cycles of ``single_smoke`` would take Icarus days.
 
 For Verilator we do not use the PDK's Verilog cell models.
 ``syn/gates_cells.py`` writes a one-line model of every standard cell from
