@@ -22,20 +22,21 @@ SYN_FULL := $(SYN_BUILD)/$(if $(filter base,$(SYN_VARIANT)),full,$(SYN_VARIANT))
 SYN_FULL_RESULTS := $(SYN_FULL)/results/asap7/fmg_ofdmrx/$(SYN_VARIANT)
 SYN_FULL_REPORTS := $(SYN_FULL)/reports/asap7/fmg_ofdmrx/$(SYN_VARIANT)
 
-# Layout build of one unit at reduced size, see the README. The flow takes
-# the parameters as a Tcl list of names and values. A unit that is mostly
-# RAM macros needs CORE_UTILIZATION=20 on the command line, because the core
-# sized from its few cells at 40% is narrower than the macro. fmg_regs needs
-# it too, because its 3,588 pins at one stream do not fit around that core.
-# PNR_BUFFER_PERCENT raises the cap on repair buffers, see syn/buffer_cap.tcl.
-PNR_TOP ?= fmg_correlator
-PNR_PARAMS ?= NUM_STREAMS 8
-PNR_VARIANT ?= pnr_corr_s8
+# Layouts. syn/pnr_runs.txt holds one run a line, and make pnr takes them
+# in order, each followed by its check. One entry alone is
+# make pnr PNR_RUN=pnr_cfo, and an unlisted unit or size is
+# make pnr-unit PNR_TOP=fmg_cfo PNR_PARAMS="" PNR_VARIANT=pnr_try. The flow
+# takes the parameters as a Tcl list of names and values.
+PNR_RUNS := syn/pnr_runs.txt
+PNR_RUN ?= $(shell awk '!/^#/ && NF { print $$1 }' $(PNR_RUNS))
+PNR_TOP ?= fmg_cfo
+PNR_PARAMS ?=
+PNR_VARIANT ?= pnr_try
 SYN_PNR := $(SYN_BUILD)/$(PNR_VARIANT)
 PNR_BUFFER_HOOKS = $(if $(PNR_BUFFER_PERCENT),PRE_CTS_TCL=$(SYN_TREE)/syn/buffer_cap.tcl \
   PRE_GLOBAL_ROUTE_TCL=$(SYN_TREE)/syn/buffer_cap.tcl PNR_BUFFER_PERCENT=$(PNR_BUFFER_PERCENT))
 
-.PHONY: synth pnr syn-tree
+.PHONY: synth pnr pnr-unit syn-tree
 
 syn-tree:
 	@mkdir -p $(SYN_TREE)
@@ -69,13 +70,28 @@ synth: syn-tree
 	@cat $(SYN_FULL)/units.txt
 	@echo "worst paths: $(SYN_FULL)/worst_paths.rpt"
 
-pnr: syn-tree
+# A run's parameters are written NAME=value,NAME=value, or - for none, and
+# its options go to the flow as they stand
+pnr:
+	@status=0; \
+	for run in $(PNR_RUN); do \
+	  set -- $$(awk -v run=$$run '$$1 == run' $(PNR_RUNS)); \
+	  if [ $$# -lt 3 ]; then echo "FAIL: no layout run $$run in $(PNR_RUNS)"; status=1; continue; fi; \
+	  top=$$2; params=$$(echo "$$3" | sed 's/^-$$//' | tr ',=' '  '); shift 3; \
+	  $(MAKE) --no-print-directory pnr-unit PNR_TOP=$$top PNR_PARAMS="$$params" \
+	    PNR_VARIANT=$$run "$$@" || { echo "FAIL: layout run $$run"; status=1; }; \
+	done; \
+	exit $$status
+
+# A failed flow still gets its check, which names the step it reached
+pnr-unit: syn-tree
 	@mkdir -p $(SYN_PNR)
-	@echo "pnr: $(PNR_TOP) $(PNR_PARAMS), log in $(SYN_PNR)/flow.log"
+	@echo "pnr: $(PNR_VARIANT), $(PNR_TOP) $(PNR_PARAMS), log in $(SYN_PNR)/flow.log"
 	@cd $(SYN_PNR) && TMPDIR=/tmp $(SYN_FLOW) WORK_HOME=$(SYN_PNR) \
 	  FLOW_VARIANT=$(PNR_VARIANT) DESIGN_NAME=$(PNR_TOP) \
 	  VERILOG_TOP_PARAMS="$(PNR_PARAMS)" $(PNR_BUFFER_HOOKS) finish \
-	  > $(SYN_PNR)/flow.log 2>&1 || { tail -n 30 $(SYN_PNR)/flow.log; exit 1; }
+	  > $(SYN_PNR)/flow.log 2>&1 || \
+	  { tail -n 30 $(SYN_PNR)/flow.log; $(MAKE) --no-print-directory pnr-check; exit 1; }
 	@$(MAKE) --no-print-directory pnr-check
 
 # Sign-off figures of a finished layout, also of a run made elsewhere
