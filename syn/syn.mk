@@ -83,15 +83,18 @@ pnr:
 	done; \
 	exit $$status
 
-# A failed flow still gets its check, which names the step it reached
+# Every run starts from an empty folder, because the flow would keep the
+# floorplan of an earlier attempt under new options. A failed flow still
+# gets its check, which names the step it reached.
 pnr-unit: syn-tree
+	@rm -rf $(SYN_PNR)
 	@mkdir -p $(SYN_PNR)
 	@echo "pnr: $(PNR_VARIANT), $(PNR_TOP) $(PNR_PARAMS), log in $(SYN_PNR)/flow.log"
 	@cd $(SYN_PNR) && TMPDIR=/tmp $(SYN_FLOW) WORK_HOME=$(SYN_PNR) \
 	  FLOW_VARIANT=$(PNR_VARIANT) DESIGN_NAME=$(PNR_TOP) \
 	  VERILOG_TOP_PARAMS="$(PNR_PARAMS)" $(PNR_BUFFER_HOOKS) finish \
 	  > $(SYN_PNR)/flow.log 2>&1 || \
-	  { tail -n 30 $(SYN_PNR)/flow.log; $(MAKE) --no-print-directory pnr-check; exit 1; }
+	  { tail -n 30 $(SYN_PNR)/flow.log; $(MAKE) -C $(CURDIR) --no-print-directory pnr-check; exit 1; }
 	@$(MAKE) --no-print-directory pnr-check
 
 # Sign-off figures of a finished layout, also of a run made elsewhere
