@@ -69,6 +69,8 @@ def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("reports", help="the run's reports folder (reports/PLATFORM/DESIGN/VARIANT)")
     parser.add_argument("logs", help="the run's logs folder (logs/PLATFORM/DESIGN/VARIANT)")
+    parser.add_argument("--corner", action="append", default=[], metavar="NAME=FILE",
+                        help="report_worst_slack output of the routed netlist at one corner")
     args = parser.parse_args(argv)
 
     failures = []
@@ -120,6 +122,15 @@ def main(argv=None):
             match = re.search(rf"{kind} violation count (\d+)", text)
             check(f"{kind} violations", bool(match) and match.group(1) == "0",
                   f"{match.group(1)} endpoints" if match else f"no {kind}_violation_count section")
+
+    # Each corner alone, from OpenSTA on the routed netlist and its parasitics
+    for corner in args.corner:
+        name, _, path = corner.partition("=")
+        text = read(path) or ""
+        for kind, delay in (("setup", "max"), ("hold", "min")):
+            match = re.search(rf"worst slack {delay} (\S+)", text)
+            check(f"{kind} slack at {name}", bool(match) and float(match.group(1)) >= 0,
+                  f"{match.group(1)} ps" if match else f"no figure in {path}")
 
     metrics = read(os.path.join(args.logs, "6_report.json"))
     values = json.loads(metrics) if metrics else {}

@@ -103,10 +103,25 @@ pnr-unit: syn-tree
 PNR_RUN_VARIANT = $(notdir $(patsubst %/,%,$(SYN_PNR)))
 PNR_REPORTS = $(SYN_PNR)/reports/asap7/fmg_ofdmrx/$(PNR_RUN_VARIANT)
 PNR_LOGS = $(SYN_PNR)/logs/asap7/fmg_ofdmrx/$(PNR_RUN_VARIANT)
+PNR_RESULTS = $(SYN_PNR)/results/asap7/fmg_ofdmrx/$(PNR_RUN_VARIANT)
 
+# The flow reports the worst slack over both corners, so the routed netlist
+# is timed again at each corner alone
 .PHONY: pnr-check
-pnr-check:
-	@syn/check_layout.py $(PNR_REPORTS) $(PNR_LOGS)
+pnr-check: syn-tree
+	@for corner in WC BC; do \
+	  rm -f $(SYN_PNR)/timing_$$corner.txt; \
+	  [ -f $(PNR_RESULTS)/6_final.spef ] || continue; \
+	  libs="$$(cd $(SYN_PNR) && $(SYN_FLOW) WORK_HOME=$(SYN_PNR) print-$${corner}_LIB_FILES | \
+	    sed -n "s/^$${corner}_LIB_FILES: //p")"; \
+	  FMG_LIBS="$$libs" FMG_NETLIST=$(PNR_RESULTS)/6_final.v FMG_SDC=$(PNR_RESULTS)/6_final.sdc \
+	    FMG_SPEF=$(PNR_RESULTS)/6_final.spef \
+	    FMG_TOP=$$(sed -n 's/^\*DESIGN "\(.*\)"/\1/p' $(PNR_RESULTS)/6_final.spef) \
+	    sta -no_splash -exit syn/layout_timing.tcl > $(SYN_PNR)/timing_$$corner.log 2>&1; \
+	  grep '^worst slack' $(SYN_PNR)/timing_$$corner.log > $(SYN_PNR)/timing_$$corner.txt; \
+	done
+	@syn/check_layout.py $(PNR_REPORTS) $(PNR_LOGS) --corner WC=$(SYN_PNR)/timing_WC.txt \
+	  --corner BC=$(SYN_PNR)/timing_BC.txt
 
 # Gate-level checks of one small build, outside CI: the netlist from X
 # through reset in Icarus, then one top-level test in Verilator
