@@ -477,8 +477,8 @@ so, and the README lists it among the known issues.
      - low
      - ``PNR_BUFFER_PERCENT`` raises the repair limit for such a layout.
        In the full design those inputs come from flops.
-     - The clock-tree step of ``make pnr PNR_TOP=fmg_regs`` at 1 stream
-       (hold +0.3 ps). Its detailed routing did not finish.
+     - The layout of ``fmg_regs`` at 1 stream, ``make pnr
+       PNR_RUN=pnr_regs_s1`` (hold +9.4 ps at WC and +17.5 ps at BC).
    * - R8-10
      - m40 (an OR of two pilot tracker busy terms turned into an AND)
        survived its test. Both terms are covered by other terms in every

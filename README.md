@@ -13,11 +13,11 @@ file's counters live in a RAM, and the correlator, channel estimator,
 metric and NCO lanes share or narrow their arithmetic, every result
 bit-identical. The units together went from 1,598,669 to 759,639 generic
 cells, and the full design now meets 425 MHz at synthesis (+164.1 ps at
-the slow corner). Sign-off (layouts, gate-level checks on the flow's
-netlist and the stated-length target runs) has not been repeated on this
-tree, so it is not a release. The known issues list the targets it misses with their best
-figures, the checks that could not run on a machine of this size, and the
-limits a user must know.
+the slow corner). Sign-off (the layouts of most units, gate-level checks
+on the flow's netlist and the stated-length target runs) has not been
+repeated on this tree, so it is not a release. The known issues list the
+targets it misses with their best figures, the checks that could not run
+on a machine of this size, and the limits a user must know.
 
 ```
  AXI4-Stream in --> ingress --> slot scheduler --+--> dual-lag correlator --> CFO estimate
@@ -80,8 +80,8 @@ make lint elab test coverage formal mutants
 | `make mutants` | the mutant table in `dv/mutants/table.rst`, deliberate one-line test bugs applied to copies |
 | `make area` | generic cells and flops of every unit against `syn/area_budgets.txt` (yosys `synth -flatten -noabc`, RAM macros as black boxes), failing on a unit over its budget (not in CI) |
 | `make synth` | ORFS synthesis, hierarchical, of the full design or of one unit (`SYN_TOP=fmg_cfo`), setup timed at the slow corner and hold at the fast one, with a table by unit (not in CI) |
-| `make pnr` | ORFS layout of one unit at reduced size from the same config and SDC, then `make pnr-check` (not in CI) |
-| `make pnr-check` | reads a layout run's own reports and fails on a missing report, an unrouted net, a router DRC violation or negative setup or hold slack |
+| `make pnr` | ORFS layout of every run in `syn/pnr_runs.txt` (each unit whole at a reduced size, or its sub-units) from the same config and SDC, each followed by `make pnr-check`. `PNR_RUN=pnr_cfo` runs one entry (not in CI) |
+| `make pnr-check` | reads a layout run's own reports, times the routed netlist at WC and BC alone, and fails on a missing report, an unrouted net, a router DRC violation or negative setup or hold slack at either corner |
 | `make gates` | a one-stream netlist (`syn/gates_synth.tcl`) from X through reset in Icarus, then one top-level test in Verilator on cell models made from the Liberty files (not in CI) |
 | `make gates-macros` | the RTL with the ASAP7 macro models through the gate-level test's case (not in CI) |
 | `dv/tb/targets.sh` | the long target runs, parts in parallel (not in CI) |
@@ -116,8 +116,7 @@ are from the separate runs each row names.
 | Mutants | all killed, at most two waived | 54 killed, 1 waived with its reason, 3 proved equivalent (m40 by `formal/pilot_busy`, m06 by `formal/est_busy`, m53 by `formal/pilot_finish`) and 1 whose line is gone (m11), of 59 rows (deliberate test bugs on copies, `dv/mutants/table.rst`). The kills come from `make mutants` and from runs of the rows added since, m57 and m58 after their new test cases (the estimator test's low-noise frames, the pilot test's drift step). Run alone, m06 and m53 survive their tests | `make mutants`, `MUTANT_JOBS=1 dv/mutants/run.sh m53 m57 m58` |
 | Generic area of the default build | units together under 750,000 cells, each unit under its budget | missed: 759,639 cells for the units together (1,598,669 before the area work). Four units over their budgets, the fine-timing engine at 349,152 against 250,000 (Area by unit) | `make area` |
 | Clock at the ASAP7 slow corner, after synthesis | 425 MHz (2,353 ps), no negative slack | met: the full default build (32 streams, 16 bits) has a worst setup slack of +164.1 ps at the slow corner and no failing endpoint, 952,442 cells, 95,048 flops, 271 RAM macros, 284,628 um2. Worst hold slack at the fast corner -2.0 ps before layout (known issues). The run took 2 hours 4 minutes and 3.1 GB on the loaded machine, on this tree's RTL (commit e13c1f7) | `make synth` |
-| Layout, `fmg_ingress` at 32 streams | every net routed, no DRC, no negative slack | 2,065 cells, routed with 0 DRC violations, worst setup slack +1,313 ps, worst hold slack +0.8 ps (worst over the slow and fast corners) | `make pnr PNR_TOP=fmg_ingress PNR_PARAMS="NUM_STREAMS 32" PNR_VARIANT=pnr_ingress_s32` |
-| Layouts of small units | every net routed, no DRC, no negative slack | `fmg_ref_ram` 103 cells, setup +1,488 ps, hold +35.2 ps. One FFT SDF stage (DELAY 128) 748 cells, +1,252 / +17.0 ps. `fmg_ft_queue` 98 cells, +1,497 / +7.6 ps. `fmg_fft_reorder` 749 cells, +1,259 / +20.8 ps. `fmg_out_buf` at 8 streams 10,478 cells (15,201 placed, 12 macros, 153 minutes of flow), +392.1 / +2.0 ps. All routed with 0 DRC on commit 19ca627. `fmg_cfo` 21,942 cells (26,821 placed, 10 macros, 4,270 um2, 43.9% utilization, 133 minutes of flow), +1,169.1 / +34.2 ps, on commit bdab017. The slack is the worst over the slow and fast corners | `make pnr PNR_TOP=fmg_ref_ram PNR_PARAMS="" PNR_VARIANT=pnr_ref_ram CORE_UTILIZATION=20`, and likewise `PNR_TOP=fmg_fft_sdf_stage PNR_PARAMS="DELAY 128 IN_W 19 MINUS_J 0"`, `PNR_TOP=fmg_ft_queue`, `PNR_TOP=fmg_fft_reorder` `PNR_TOP=fmg_out_buf PNR_PARAMS="NUM_STREAMS 8"` and `PNR_TOP=fmg_cfo PNR_PARAMS="" PNR_VARIANT=pnr_cfo` |
+| Layouts | every unit: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | on this tree's RTL `fmg_sync_reset`, `fmg_regs` at 1 stream and 2 of the FFT's 12 sub-units are signed off. `fmg_ref_ram`, `fmg_ingress`, `fmg_cfo` and `fmg_out_buf` were signed off on older commits, and the CFO unit and the output buffer have changed since. The rest is not run, and the correlator and the fine-timing engine contain leaves over 40,000 cells with no smaller size (Layout by unit) | `make pnr` |
 | RTL with the ASAP7 macro models | passes | `single_smoke` (1 stream) and `aligned32` (32 streams) pass, after the RAM wrapper lost its read hold in the history and reorder banks | `make gates-macros`, `make gates-macros GATES_STREAMS=32 GATES_TEST=aligned32` |
 | Simulation speed | | 10,000 to 19,000 cycles/s a run with five runs side by side on a loaded 8-core machine | `make -C dv/tb test` (`build/tb/results.txt`) |
 | Target run time | | `target_sui3` and `target_mobile`, 40 parts (8,000 frames) each, side by side with 4 jobs each, in about 100 minutes, and `target_nodrop` 10 parts in 13 minutes with 3 jobs, on the shared 8-core machine | `dv/tb/targets.sh` |
@@ -150,12 +149,73 @@ select through the metric's compare multiplier into `merge_even_q`.
 
 Each negative hold figure is a flop that drives a macro's write data
 directly (48 ps clock-to-output against the macro's 50 ps hold). The
-ingress layout repairs the same case (+0.8 ps). Units synthesized alone
-before (`make synth SYN_TOP=<unit>`) gave the same picture: the engine's
-metric alone +184.7 ps, the register file +1,101.7 ps. For the count
-buses, timed alone in two halves, the register file takes at most 773.5 ps
-of a bus and every driver leaves it at least +483.8 ps. In the full run
-they are timed whole.
+ingress layout repairs the same case (+0.8 ps), and so does the register
+file's, whose worst hold path ends at a macro's write data (+9.4 ps at
+WC). Units synthesized alone before (`make synth SYN_TOP=<unit>`) gave
+the same picture: the engine's metric alone +184.7 ps, the register file
++1,101.7 ps. For the count buses, timed alone in two halves, the register
+file takes at most 773.5 ps of a bus and every driver leaves it at least
++483.8 ps. In the full run they are timed whole.
+
+### Layout by unit
+
+`make pnr` takes every run in `syn/pnr_runs.txt` through the stock
+OpenROAD flow, one after the other, from the one config (`syn/config.mk`)
+and SDC (`syn/constraint.sdc`). That is 425 MHz, with the SDC's minimum and
+maximum delays on every port. After each run `make pnr-check` reads the
+run's own reports and times the routed netlist with its parasitics again at
+the WC and BC corners alone, because the flow reports only the worst slack
+over both. A unit is laid out whole at its smallest shipped stream count
+where that stays under about 40,000 cells, and otherwise as its sub-units.
+One entry alone is `make pnr PNR_RUN=pnr_regs_s1`. Cells are the flow's
+count after synthesis, and the layouts on this tree's RTL ran on commit
+e042b71. Figures from older commits give the worst slack over both corners
+only, and a unit whose cell count has changed since then has to be laid
+out again.
+
+| Unit | Laid out as | Cells | Macros | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Run, commit | Result |
+|---|---|---|---|---|---|---|---|
+| `fmg_sync_reset` | whole | 5 | 0 | +1,703.4 / +1,798.2 | +74.6 / +34.5 | `pnr_sync_reset`, e042b71 | signed off (3 minutes of flow) |
+| `fmg_regs` | 1 stream | 10,297 | 2 | +1,069.8 / +1,247.0 | +9.4 / +17.5 | `pnr_regs_s1`, e042b71 | signed off (77 minutes of flow) |
+| `fmg_ref_ram` | whole | 103 | 2 | +1,488 (worst) | +35.2 (worst) | `pnr_ref_ram`, 19ca627 | signed off on commit 19ca627 |
+| `fmg_ingress` | 32 streams | 2,065 | 2 | +1,313 (worst) | +0.8 (worst) | `pnr_ingress_s32`, d63665b | signed off on commit d63665b |
+| `fmg_stream_sched` | 1 stream | 23,320 | 12 |  |  | `pnr_stream_sched_s1` | not run |
+| `fmg_history` | 1 stream | 16,825 | 42 |  |  | `pnr_history_s1` | not run |
+| `fmg_cfo` | whole | 17,558 | 10 | +1,169.1 (worst) | +34.2 (worst) | `pnr_cfo`, bdab017 | signed off on commit bdab017 at 21,942 cells, changed since |
+| `fmg_win_reader` | 1 stream | 26,589 | 10 |  |  | `pnr_win_reader_s1` | not run |
+| `fmg_out_buf` | 8 streams | 10,523 | 12 | +392.1 (worst) | +2.0 (worst) | `pnr_out_buf_s8`, 19ca627 | signed off on commit 19ca627 at 10,478 cells, changed since |
+| `fmg_correlator` | sub-unit | 66,396 at 1 stream | 6 | | | below | not signed off: over 40,000 cells at 1 stream, and its only sub-unit, `fmg_correlator_norm` (7,508 cells), is not run. The rest, about 59,000 cells, has no smaller size |
+| `fmg_fine_timing` | sub-units | about 415,000 in its sub-units | 92 at 32 streams | | | below | not signed off: `fmg_ft_metric` (99,919 cells), `fmg_ft_xcorr_tree` (129,662) and `fmg_ft_xcorr_search` (76,621) have no size parameter and no sub-units, and the snapshot (92,762) is laid out only as its NCO lane |
+| `fmg_fft` | 12 sub-units | 51,277 | 5 | | | below | not signed off: 2 of 12 sub-units signed off on this tree's RTL and one on an older commit |
+| `fmg_chan_est` | 4 sub-units at 1 stream | about 107,000 at 1 stream in its sub-units |  | | | below | not run |
+
+The sub-unit runs are below. The rest of a split unit, such as the FFT's
+output scaling and tag registers (about 100 cells), is not laid out alone.
+
+| Unit | Sub-unit | Cells | Macros | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Run, commit | Result |
+|---|---|---|---|---|---|---|---|
+| `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 2) | 704 | 0 | +1,367.6 / +1,641.5 | +28.4 / +33.8 | `pnr_fft_sdf2`, e042b71 | signed off (5 minutes of flow) |
+| `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 1) | 998 | 0 | +1,036.8 / +1,466.3 | +53.5 / +38.5 | `pnr_fft_sdf1`, e042b71 | signed off (7 minutes of flow) |
+| `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 8) | 1,140 | 0 |  |  | `pnr_fft_sdf8` | FAILED  |
+| `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 4) | 1,284 | 0 |  |  | `pnr_fft_sdf4` | not run |
+| `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 16) | 1,843 | 0 |  |  | `pnr_fft_sdf16` | not run |
+| `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 32) | 2,127 | 0 |  |  | `pnr_fft_sdf32` | not run |
+| `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 64) | 16,056 | 0 |  |  | `pnr_fft_sdf64` | not run |
+| `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 128) | 748 | 1 | +1,252 (worst) | +17.0 (worst) | `pnr_fft_sdf128`, 19ca627 | signed off on commit 19ca627 |
+| `fmg_fft` | `fmg_fft_rotate` (W256) | 8,730 | 0 |  |  | `pnr_fft_rot256` | not run |
+| `fmg_fft` | `fmg_fft_rotate` (W64) | 8,390 | 0 |  |  | `pnr_fft_rot64` | not run |
+| `fmg_fft` | `fmg_fft_rotate` (W16) | 8,418 | 0 |  |  | `pnr_fft_rot16` | not run |
+| `fmg_fft` | `fmg_fft_reorder` | 471 | 4 | +1,259 (worst) | +20.8 (worst) | `pnr_fft_reorder`, 19ca627 | signed off on commit 19ca627 at 749 cells, changed since |
+| `fmg_fine_timing` | `fmg_ft_queue` | 98 | 4 | +1,497 (worst) | +7.6 (worst) | `pnr_ft_queue`, 19ca627 | signed off on commit 19ca627 |
+| `fmg_fine_timing` | `fmg_ft_ref` | 1,707 | 8 |  |  | `pnr_ft_ref` | not run |
+| `fmg_fine_timing` | `fmg_ft_buffer` | 5,558 | 80 |  |  | `pnr_ft_buffer` | not run |
+| `fmg_fine_timing` | `fmg_ft_decide` | 9,118 | 0 |  |  | `pnr_ft_decide` | not run |
+| `fmg_fine_timing` | `fmg_nco_lane` (four in the snapshot) | 14,397 | 0 |  |  | `pnr_nco_lane` | not run |
+| `fmg_correlator` | `fmg_correlator_norm` | 7,508 | 0 |  |  | `pnr_correlator_norm` | not run |
+| `fmg_chan_est` | `fmg_chan_inverse` at 1 stream | 9,496 | 0 |  |  | `pnr_chan_inverse_s1` | not run |
+| `fmg_chan_est` | `fmg_chan_pilot` at 1 stream | 28,312 | 0 |  |  | `pnr_chan_pilot_s1` | not run |
+| `fmg_chan_est` | `fmg_equalizer` at 1 stream | 31,707 | 0 |  |  | `pnr_equalizer_s1` | not run |
+| `fmg_chan_est` | `fmg_chan_ls` | 37,758 | 0 |  |  | `pnr_chan_ls` | not run |
 
 ### Area by unit
 
@@ -207,9 +267,10 @@ test: the failing tests stay in the suite.
 - The full design meets 425 MHz at synthesis (+164.1 ps), but its worst
   hold slack before layout is -2.0 ps, on flops that drive a macro's write
   data directly in the engine, the correlator, the CFO unit and the
-  ingress. The ingress layout repairs that case, and the others have not
-  been laid out. `make synth` of the full design took 2 hours 4 minutes on
-  the loaded machine, over the 90 minutes asked, with a peak of 3.1 GB.
+  ingress. The ingress and CFO layouts repair that case, the CFO's on an
+  older commit, and the engine and the correlator have not been laid out.
+  `make synth` of the full design took 2 hours 4 minutes on the loaded
+  machine, over the 90 minutes asked, with a peak of 3.1 GB.
 - A stream does not search from a plateau's first sample to its decision
   (about 900 samples at 11 Msps with a full job queue). After a tracked
   frame it searches again from the search sample `w + 320 + CP`, so a
@@ -287,17 +348,17 @@ test: the failing tests stay in the suite.
   all exactly -4 - 4j takes R64 and the real part of P64 to 2^39, R64 then
   reads as negative, and the stream detects nothing there. No test drives
   it.
-- `make pnr` has laid out `fmg_ingress` (32 streams), `fmg_out_buf` (8
-  streams), `fmg_cfo`, `fmg_ref_ram`, one FFT SDF stage, `fmg_fft_reorder`
-  and `fmg_ft_queue`. `fmg_regs` at 1 stream (9,057 cells, with `CORE_UTILIZATION=20` for its 3,588 pins and `PNR_BUFFER_PERCENT=60` for the hold repair of its count-bus inputs) passed clock-tree synthesis at +0.3 ps hold and global routing at +1,054.6 ps setup, and was killed in detailed routing (27 violations left at 90% of its third iteration) while the machine was out of memory, so it is not signed off. Too big whole at any parameter:
-  `fmg_correlator` (83,983 cells at 1 stream), `fmg_history` (109,933 at
-  8 streams before its read hold went), `fmg_chan_est` and
-  `fmg_fine_timing`. Not reached in time: `fmg_stream_sched` (23,030 cells
-  at 1 stream), `fmg_win_reader`, `fmg_equalizer` and the large units'
-  sub-units (`fmg_nco_lane` 18,550 cells before its rebuild,
-  `fmg_chan_inverse` 21,964 at 1 stream, `fmg_cordic` 13,982, `fmg_correlator_norm` 10,077,
-  `fmg_ft_decide` 9,118). A 22,000-cell unit took 133 minutes of flow
-  here.
+- Layout sign-off is incomplete. On this tree's RTL `make pnr` has signed
+  off `fmg_sync_reset`, `fmg_regs` (1 stream) and 2 of the FFT's 12
+  sub-units. `fmg_ref_ram`, `fmg_ingress`, `fmg_cfo` and `fmg_out_buf`
+  were signed off on older commits, and `fmg_cfo` and `fmg_out_buf` have
+  changed since. `fmg_stream_sched`, `fmg_history`, `fmg_win_reader` and
+  the other sub-units in `syn/pnr_runs.txt` have not been run, and
+  `fmg_correlator` (about 59,000 cells outside its normalizer at 1 stream)
+  and `fmg_fine_timing` (its metric, cross-correlation tree and search,
+  76,621 to 129,662 cells each) contain logic over 40,000 cells that has
+  no smaller size or sub-unit, so `make pnr` does not lay it out (Layout
+  by unit).
 - The gate-level checks have not run on a netlist of the block. The flow
   does not finish a one-stream synthesis here, so `make gates` synthesizes
   with `syn/gates_synth.tcl` (hierarchy kept, one ABC mapping round). Its
