@@ -116,7 +116,7 @@ are from the separate runs each row names.
 | Mutants | all killed, at most two waived | 54 killed, 1 waived with its reason, 3 proved equivalent (m40 by `formal/pilot_busy`, m06 by `formal/est_busy`, m53 by `formal/pilot_finish`) and 1 whose line is gone (m11), of 59 rows (deliberate test bugs on copies, `dv/mutants/table.rst`). The kills come from `make mutants` and from runs of the rows added since, m57 and m58 after their new test cases (the estimator test's low-noise frames, the pilot test's drift step). Run alone, m06 and m53 survive their tests | `make mutants`, `MUTANT_JOBS=1 dv/mutants/run.sh m53 m57 m58` |
 | Generic area of the default build | units together under 750,000 cells, each unit under its budget | missed: 759,639 cells for the units together (1,598,669 before the area work). Four units over their budgets, the fine-timing engine at 349,152 against 250,000 (Area by unit) | `make area` |
 | Clock at the ASAP7 slow corner, after synthesis | 425 MHz (2,353 ps), no negative slack | met: the full default build (32 streams, 16 bits) has a worst setup slack of +164.1 ps at the slow corner and no failing endpoint, 952,442 cells, 95,048 flops, 271 RAM macros, 284,628 um2. Worst hold slack at the fast corner -2.0 ps before layout (known issues). The run took 2 hours 4 minutes and 3.1 GB on the loaded machine, on this tree's RTL (commit e13c1f7) | `make synth` |
-| Layouts | every unit: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | on this tree's RTL `fmg_sync_reset`, `fmg_regs` at 1 stream and 2 of the FFT's 12 sub-units are signed off. `fmg_ref_ram`, `fmg_ingress`, `fmg_cfo` and `fmg_out_buf` were signed off on older commits, and the CFO unit and the output buffer have changed since. The rest is not run, and the correlator and the fine-timing engine contain leaves over 40,000 cells with no smaller size (Layout by unit) | `make pnr` |
+| Layouts | every unit: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | on this tree's RTL `fmg_sync_reset`, `fmg_regs` at 1 stream, 5 of the FFT's 12 sub-units and `fmg_ft_ref` are signed off. `fmg_ref_ram`, `fmg_ingress`, `fmg_cfo` and `fmg_out_buf` were signed off on older commits, and the CFO unit and the output buffer have changed since. The other runs of the list were not reached, and the correlator and the fine-timing engine contain leaves over 40,000 cells with no smaller size (Layout by unit) | `make pnr` |
 | RTL with the ASAP7 macro models | passes | `single_smoke` (1 stream) and `aligned32` (32 streams) pass, after the RAM wrapper lost its read hold in the history and reorder banks | `make gates-macros`, `make gates-macros GATES_STREAMS=32 GATES_TEST=aligned32` |
 | Simulation speed | | 10,000 to 19,000 cycles/s a run with five runs side by side on a loaded 8-core machine | `make -C dv/tb test` (`build/tb/results.txt`) |
 | Target run time | | `target_sui3` and `target_mobile`, 40 parts (8,000 frames) each, side by side with 4 jobs each, in about 100 minutes, and `target_nodrop` 10 parts in 13 minutes with 3 jobs, on the shared 8-core machine | `dv/tb/targets.sh` |
@@ -167,11 +167,18 @@ run's own reports and times the routed netlist with its parasitics again at
 the WC and BC corners alone, because the flow reports only the worst slack
 over both. A unit is laid out whole at its smallest shipped stream count
 where that stays under about 40,000 cells, and otherwise as its sub-units.
-One entry alone is `make pnr PNR_RUN=pnr_regs_s1`. Cells are the flow's
-count after synthesis, and the layouts on this tree's RTL ran on commit
-e042b71. Figures from older commits give the worst slack over both corners
-only, and a unit whose cell count has changed since then has to be laid
-out again.
+One entry alone is `make pnr PNR_RUN=pnr_regs_s1`.
+
+Cells are the flow's count after synthesis, and the layouts on this tree's
+RTL ran on commit e042b71. Figures from older commits give the worst slack
+over both corners only, and a unit whose cell count has changed since then
+has to be laid out again. Note that at BC the flow's own worst hold slack
+and the OpenSTA figure in the table differ by up to 2.0 ps either way,
+while at WC they agree. The check fails if either is negative. On the
+shared machine an FFT stage of about 1,000 cells took 5 to 10 minutes of
+flow, the register file 77 and `fmg_ft_ref` with its 8 macros 35, so we
+expect the whole list to take about a day. The runs marked not run were not
+reached.
 
 | Unit | Laid out as | Cells | Macros | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Run, commit | Result |
 |---|---|---|---|---|---|---|---|
@@ -185,8 +192,8 @@ out again.
 | `fmg_win_reader` | 1 stream | 26,589 | 10 |  |  | `pnr_win_reader_s1` | not run |
 | `fmg_out_buf` | 8 streams | 10,523 | 12 | +392.1 (worst) | +2.0 (worst) | `pnr_out_buf_s8`, 19ca627 | signed off on commit 19ca627 at 10,478 cells, changed since |
 | `fmg_correlator` | sub-unit | 66,396 at 1 stream | 6 | | | below | not signed off: over 40,000 cells at 1 stream, and its only sub-unit, `fmg_correlator_norm` (7,508 cells), is not run. The rest, about 59,000 cells, has no smaller size |
-| `fmg_fine_timing` | sub-units | about 415,000 in its sub-units | 92 at 32 streams | | | below | not signed off: `fmg_ft_metric` (99,919 cells), `fmg_ft_xcorr_tree` (129,662) and `fmg_ft_xcorr_search` (76,621) have no size parameter and no sub-units, and the snapshot (92,762) is laid out only as its NCO lane |
-| `fmg_fft` | 12 sub-units | 51,277 | 5 | | | below | not signed off: 2 of 12 sub-units signed off on this tree's RTL and one on an older commit |
+| `fmg_fine_timing` | sub-units | about 415,000 in its sub-units | 92 at 32 streams | | | below | not signed off: `fmg_ft_metric` (99,919 cells), `fmg_ft_xcorr_tree` (129,662) and `fmg_ft_xcorr_search` (76,621) have no size parameter and no sub-units, and only the NCO lane of the snapshot (92,762) can be laid out alone, which leaves about 35,000 of its cells out |
+| `fmg_fft` | 12 sub-units | 51,277 | 5 | | | below | not signed off: 5 of 12 sub-units signed off on this tree's RTL and one on an older commit |
 | `fmg_chan_est` | 4 sub-units at 1 stream | about 107,000 at 1 stream in its sub-units |  | | | below | not run |
 
 The sub-unit runs are below. The rest of a split unit, such as the FFT's
@@ -196,9 +203,9 @@ output scaling and tag registers (about 100 cells), is not laid out alone.
 |---|---|---|---|---|---|---|---|
 | `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 2) | 704 | 0 | +1,367.6 / +1,641.5 | +28.4 / +33.8 | `pnr_fft_sdf2`, e042b71 | signed off (5 minutes of flow) |
 | `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 1) | 998 | 0 | +1,036.8 / +1,466.3 | +53.5 / +38.5 | `pnr_fft_sdf1`, e042b71 | signed off (7 minutes of flow) |
-| `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 8) | 1,140 | 0 |  |  | `pnr_fft_sdf8` | FAILED  |
-| `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 4) | 1,284 | 0 |  |  | `pnr_fft_sdf4` | not run |
-| `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 16) | 1,843 | 0 |  |  | `pnr_fft_sdf16` | not run |
+| `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 8) | 1,140 | 0 | +1,382.5 / +1,643.0 | +14.5 / +30.2 | `pnr_fft_sdf8`, e042b71 | signed off (9 minutes of flow) |
+| `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 4) | 1,284 | 0 | +1,122.2 / +1,516.9 | +36.6 / +32.7 | `pnr_fft_sdf4`, e042b71 | signed off (10 minutes of flow) |
+| `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 16) | 1,843 | 0 | +1,066.4 / +1,488.0 | +28.6 / +29.3 | `pnr_fft_sdf16`, e042b71 | signed off (15 minutes of flow) |
 | `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 32) | 2,127 | 0 |  |  | `pnr_fft_sdf32` | not run |
 | `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 64) | 16,056 | 0 |  |  | `pnr_fft_sdf64` | not run |
 | `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 128) | 748 | 1 | +1,252 (worst) | +17.0 (worst) | `pnr_fft_sdf128`, 19ca627 | signed off on commit 19ca627 |
@@ -207,7 +214,7 @@ output scaling and tag registers (about 100 cells), is not laid out alone.
 | `fmg_fft` | `fmg_fft_rotate` (W16) | 8,418 | 0 |  |  | `pnr_fft_rot16` | not run |
 | `fmg_fft` | `fmg_fft_reorder` | 471 | 4 | +1,259 (worst) | +20.8 (worst) | `pnr_fft_reorder`, 19ca627 | signed off on commit 19ca627 at 749 cells, changed since |
 | `fmg_fine_timing` | `fmg_ft_queue` | 98 | 4 | +1,497 (worst) | +7.6 (worst) | `pnr_ft_queue`, 19ca627 | signed off on commit 19ca627 |
-| `fmg_fine_timing` | `fmg_ft_ref` | 1,707 | 8 |  |  | `pnr_ft_ref` | not run |
+| `fmg_fine_timing` | `fmg_ft_ref` | 1,707 | 8 | +1,294.3 / +1,479.7 | +32.3 / +26.2 | `pnr_ft_ref`, e042b71 | signed off (35 minutes of flow) |
 | `fmg_fine_timing` | `fmg_ft_buffer` | 5,558 | 80 |  |  | `pnr_ft_buffer` | not run |
 | `fmg_fine_timing` | `fmg_ft_decide` | 9,118 | 0 |  |  | `pnr_ft_decide` | not run |
 | `fmg_fine_timing` | `fmg_nco_lane` (four in the snapshot) | 14,397 | 0 |  |  | `pnr_nco_lane` | not run |
@@ -349,16 +356,16 @@ test: the failing tests stay in the suite.
   reads as negative, and the stream detects nothing there. No test drives
   it.
 - Layout sign-off is incomplete. On this tree's RTL `make pnr` has signed
-  off `fmg_sync_reset`, `fmg_regs` (1 stream) and 2 of the FFT's 12
-  sub-units. `fmg_ref_ram`, `fmg_ingress`, `fmg_cfo` and `fmg_out_buf`
-  were signed off on older commits, and `fmg_cfo` and `fmg_out_buf` have
-  changed since. `fmg_stream_sched`, `fmg_history`, `fmg_win_reader` and
-  the other sub-units in `syn/pnr_runs.txt` have not been run, and
-  `fmg_correlator` (about 59,000 cells outside its normalizer at 1 stream)
-  and `fmg_fine_timing` (its metric, cross-correlation tree and search,
-  76,621 to 129,662 cells each) contain logic over 40,000 cells that has
-  no smaller size or sub-unit, so `make pnr` does not lay it out (Layout
-  by unit).
+  off `fmg_sync_reset`, `fmg_regs` (1 stream), 5 of the FFT's 12 sub-units
+  and `fmg_ft_ref`. `fmg_ref_ram`, `fmg_ingress`, `fmg_cfo` and
+  `fmg_out_buf` were signed off on older commits, and `fmg_cfo` and
+  `fmg_out_buf` have changed since. `fmg_stream_sched`, `fmg_history`,
+  `fmg_win_reader` and the other sub-units in `syn/pnr_runs.txt` have not
+  been run, and `fmg_correlator` (about 59,000 cells outside its
+  normalizer at 1 stream) and `fmg_fine_timing` (its metric,
+  cross-correlation tree and search, 76,621 to 129,662 cells each) contain
+  logic over 40,000 cells that has no smaller size or sub-unit, so
+  `make pnr` does not lay it out (Layout by unit).
 - The gate-level checks have not run on a netlist of the block. The flow
   does not finish a one-stream synthesis here, so `make gates` synthesizes
   with `syn/gates_synth.tcl` (hierarchy kept, one ABC mapping round). Its
