@@ -180,7 +180,7 @@ flow, the register file 77 and `fmg_ft_ref` with its 8 macros 35, so we
 expect the whole list to take about a day. The runs marked not run were not
 reached.
 
-| Unit | Laid out as | Cells | Macros | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Run, commit | Result |
+| Unit | Laid out as | Cells | Macros | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Run (`make pnr PNR_RUN=...`), commit | Result |
 |---|---|---|---|---|---|---|---|
 | `fmg_sync_reset` | whole | 5 | 0 | +1,703.4 / +1,798.2 | +74.6 / +34.5 | `pnr_sync_reset`, e042b71 | signed off (3 minutes of flow) |
 | `fmg_regs` | 1 stream | 10,297 | 2 | +1,069.8 / +1,247.0 | +9.4 / +17.5 | `pnr_regs_s1`, e042b71 | signed off (77 minutes of flow) |
@@ -199,7 +199,7 @@ reached.
 The sub-unit runs are below. The rest of a split unit, such as the FFT's
 output scaling and tag registers (about 100 cells), is not laid out alone.
 
-| Unit | Sub-unit | Cells | Macros | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Run, commit | Result |
+| Unit | Sub-unit | Cells | Macros | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Run (`make pnr PNR_RUN=...`), commit | Result |
 |---|---|---|---|---|---|---|---|
 | `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 2) | 704 | 0 | +1,367.6 / +1,641.5 | +28.4 / +33.8 | `pnr_fft_sdf2`, e042b71 | signed off (5 minutes of flow) |
 | `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 1) | 998 | 0 | +1,036.8 / +1,466.3 | +53.5 / +38.5 | `pnr_fft_sdf1`, e042b71 | signed off (7 minutes of flow) |
