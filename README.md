@@ -206,7 +206,7 @@ output scaling and tag registers (about 100 cells), is not laid out alone.
 | `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 8) | 1,140 | 0 | +1,382.5 / +1,643.0 | +14.5 / +30.2 | `pnr_fft_sdf8`, e042b71 | signed off (9 minutes of flow) |
 | `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 4) | 1,284 | 0 | +1,122.2 / +1,516.9 | +36.6 / +32.7 | `pnr_fft_sdf4`, e042b71 | signed off (10 minutes of flow) |
 | `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 16) | 1,843 | 0 | +1,066.4 / +1,488.0 | +28.6 / +29.3 | `pnr_fft_sdf16`, e042b71 | signed off (15 minutes of flow) |
-| `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 32) | 2,127 | 0 |  |  | `pnr_fft_sdf32` | not run |
+| `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 32) | 2,127 | 0 |  |  | `pnr_fft_sdf32` | not finished: stopped in detailed routing with 123 violations at 90% of its second iteration, after 21 minutes |
 | `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 64) | 16,056 | 0 |  |  | `pnr_fft_sdf64` | not run |
 | `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 128) | 748 | 1 | +1,252 (worst) | +17.0 (worst) | `pnr_fft_sdf128`, 19ca627 | signed off on commit 19ca627 |
 | `fmg_fft` | `fmg_fft_rotate` (W256) | 8,730 | 0 |  |  | `pnr_fft_rot256` | not run |
