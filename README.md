@@ -15,7 +15,7 @@ bit-identical. The units together went from 1,598,669 to 759,639 generic
 cells, and the full design now meets 425 MHz at synthesis (+164.1 ps at
 the slow corner). Of its sign-off, the stated-length target runs pass but
 for one mobile part, the one-stream netlist of the flow leaves reset from X
-with every control output known, and ten layouts are signed off on this
+with every control output known, and nine layouts are signed off on this
 tree's RTL. The gate-level top-level test has not run and most units have
 no layout yet (known issues), so it is not a release. The known issues list
 the targets it misses with their best figures, the checks that could not
@@ -118,7 +118,7 @@ are from the separate runs each row names.
 | Mutants | all killed, at most two waived | 54 killed, 1 waived with its reason, 3 proved equivalent (m40 by `formal/pilot_busy`, m06 by `formal/est_busy`, m53 by `formal/pilot_finish`) and 1 whose line is gone (m11), of 59 rows (deliberate one-line RTL faults applied to copies, `dv/mutants/table.rst`). The kills come from `make mutants` and from runs of the rows added since, m57 and m58 after their new test cases (the estimator test's low-noise frames, the pilot test's drift step). Run alone, m06 and m53 survive their tests | `make mutants`, `MUTANT_JOBS=1 dv/mutants/run.sh m53 m57 m58` |
 | Generic area of the default build | units together under 750,000 cells, each unit under its budget | missed: 759,639 cells for the units together (1,598,669 before the area work). Four units over their budgets, the fine-timing engine at 349,152 against 250,000 (Area by unit) | `make area` |
 | Clock at the ASAP7 slow corner, after synthesis | 425 MHz (2,353 ps), no negative slack | met: the full default build (32 streams, 16 bits) has a worst setup slack of +164.1 ps at the slow corner and no failing endpoint, 952,442 cells, 95,048 flops, 271 RAM macros, 284,628 um2. Worst hold slack at the fast corner -2.0 ps before layout (known issues). The run took 2 hours 4 minutes and 3.1 GB on the loaded machine, on this tree's RTL (commit e13c1f7). The one-stream build also meets it, by +1.8 ps, on a path from the engine's buffer select into the history's macro address (771,866 cells, 75,223 flops, 199 macros, 138,555 um2, hold -2.0 ps before layout, 1 hour 48 minutes, commit e042b71) | `make synth`, `make synth SYN_PARAMS="NUM_STREAMS 1" SYN_VARIANT=base_s1` |
-| Layouts | every unit: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | on this tree's RTL `fmg_sync_reset`, `fmg_regs` at 1 stream, 5 of the FFT's 12 sub-units and `fmg_ft_ref` are signed off. `fmg_ref_ram`, `fmg_ingress`, `fmg_cfo` and `fmg_out_buf` were signed off on older commits, and the CFO unit and the output buffer have changed since. The other runs of the list were not reached, and the correlator and the fine-timing engine contain leaves over 40,000 cells with no smaller size (Layout by unit) | `make pnr` |
+| Layouts | every unit: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | on this tree's RTL `fmg_sync_reset`, `fmg_regs` at 1 stream, 5 of the FFT's 12 sub-units, `fmg_ft_ref` and `fmg_nco_lane` are signed off, and `fmg_history` at 1 stream missed hold after two attempts (-194.5 ps at its best). `fmg_ref_ram`, `fmg_ingress`, `fmg_cfo` and `fmg_out_buf` were signed off on older commits, and the CFO unit and the output buffer have changed since. The other runs of the list were not reached, and the correlator and the fine-timing engine contain leaves over 40,000 cells with no smaller size (Layout by unit) | `make pnr` |
 | RTL with the ASAP7 macro models | passes | `single_smoke` (1 stream) and `aligned32` (32 streams) pass, after the RAM wrapper lost its read hold in the history and reorder banks | `make gates-macros`, `make gates-macros GATES_STREAMS=32 GATES_TEST=aligned32` |
 | Gate-level checks, one-stream netlist | from X, every control output known after reset, and one top-level test passes | reset check passes: every control output known in all 413 cycles checked, on the flow's 771,866-cell netlist with the PDK's cell models (Icarus build 213 s and 8.8 GB, run 412 s and 3.3 GB). `single_smoke` has no result, because its Verilator build was stopped after 47 minutes in the inline stage (known issues) | `make gates-reset`, `make gates-test GATES_JOBS=1` with `GATES_NETLIST` naming the netlist of `make synth SYN_PARAMS="NUM_STREAMS 1" SYN_VARIANT=base_s1` on commit e042b71 |
 | Simulation speed | | 10,000 to 19,000 cycles/s a run with five runs side by side on a loaded 8-core machine | `make -C dv/tb test` (`build/tb/results.txt`) |
@@ -190,7 +190,7 @@ reached.
 | `fmg_ref_ram` | whole | 103 | 2 | +1,488 (worst) | +35.2 (worst) | `pnr_ref_ram`, 19ca627 | signed off on commit 19ca627 |
 | `fmg_ingress` | 32 streams | 2,065 | 2 | +1,313 (worst) | +0.8 (worst) | `pnr_ingress_s32`, d63665b | signed off on commit d63665b |
 | `fmg_stream_sched` | 1 stream | 23,320 | 12 |  |  | `pnr_stream_sched_s1` | not run |
-| `fmg_history` | 1 stream | 16,825 | 42 |  |  | `pnr_history_s1` | not run |
+| `fmg_history` | 1 stream | 16,825 | 42 | | hold -194.5 after clock-tree synthesis (best) | `pnr_history_s1`, e042b71 | not signed off after two attempts, both stopped in clock-tree synthesis by the repair's buffer cap. The first left -279.3 ps hold on a macro's write data after 5,352 hold buffers, and the second, with `PNR_BUFFER_PERCENT=60`, -194.5 ps on `read_b_valid_q1` after 16,050. Its inputs drive flops and macro write data directly, and we think the clock tree that reaches its 42 macros arrives too late for the SDC's 117 ps minimum input delay, which only a unit laid out alone sees |
 | `fmg_cfo` | whole | 17,558 | 10 | +1,169.1 (worst) | +34.2 (worst) | `pnr_cfo`, bdab017 | signed off on commit bdab017 at 21,942 cells, changed since |
 | `fmg_win_reader` | 1 stream | 26,589 | 10 |  |  | `pnr_win_reader_s1` | not run |
 | `fmg_out_buf` | 8 streams | 10,523 | 12 | +392.1 (worst) | +2.0 (worst) | `pnr_out_buf_s8`, 19ca627 | signed off on commit 19ca627 at 10,478 cells, changed since |
@@ -220,7 +220,7 @@ output scaling and tag registers (about 100 cells), is not laid out alone.
 | `fmg_fine_timing` | `fmg_ft_ref` | 1,707 | 8 | +1,294.3 / +1,479.7 | +32.3 / +26.2 | `pnr_ft_ref`, e042b71 | signed off (35 minutes of flow) |
 | `fmg_fine_timing` | `fmg_ft_buffer` | 5,558 | 80 |  |  | `pnr_ft_buffer` | not run |
 | `fmg_fine_timing` | `fmg_ft_decide` | 9,118 | 0 |  |  | `pnr_ft_decide` | not run |
-| `fmg_fine_timing` | `fmg_nco_lane` (four in the snapshot) | 14,397 | 0 |  |  | `pnr_nco_lane` | not run |
+| `fmg_fine_timing` | `fmg_nco_lane` (four in the snapshot) | 14,397 | 0 | +709.6 / +1,345.3 | +38.5 / +39.3 | `pnr_nco_lane`, e042b71 | signed off (85 minutes of flow) |
 | `fmg_correlator` | `fmg_correlator_norm` | 7,508 | 0 |  |  | `pnr_correlator_norm` | not run |
 | `fmg_chan_est` | `fmg_chan_inverse` at 1 stream | 9,496 | 0 |  |  | `pnr_chan_inverse_s1` | not run |
 | `fmg_chan_est` | `fmg_chan_pilot` at 1 stream | 28,312 | 0 |  |  | `pnr_chan_pilot_s1` | not run |
@@ -375,12 +375,14 @@ test: the failing tests stay in the suite.
   reads as negative, and the stream detects nothing there. No test drives
   it.
 - Layout sign-off is incomplete. On this tree's RTL `make pnr` has signed
-  off `fmg_sync_reset`, `fmg_regs` (1 stream), 5 of the FFT's 12 sub-units
-  and `fmg_ft_ref`. `fmg_ref_ram`, `fmg_ingress`, `fmg_cfo` and
-  `fmg_out_buf` were signed off on older commits, and `fmg_cfo` and
-  `fmg_out_buf` have changed since. `fmg_stream_sched`, `fmg_history`,
-  `fmg_win_reader` and the other sub-units in `syn/pnr_runs.txt` have not
-  been run, and `fmg_correlator` (about 59,000 cells outside its
+  off `fmg_sync_reset`, `fmg_regs` (1 stream), 5 of the FFT's 12 sub-units,
+  `fmg_ft_ref` and `fmg_nco_lane`. `fmg_history` at 1 stream stopped twice
+  in clock-tree synthesis on hold, at -279.3 ps and, with
+  `PNR_BUFFER_PERCENT=60`, at -194.5 ps after 16,050 hold buffers.
+  `fmg_ref_ram`, `fmg_ingress`, `fmg_cfo` and `fmg_out_buf` were signed
+  off on older commits, and `fmg_cfo` and
+  `fmg_out_buf` have changed since. `fmg_stream_sched`, `fmg_win_reader`
+  and the other sub-units in `syn/pnr_runs.txt` have not been run, and `fmg_correlator` (about 59,000 cells outside its
   normalizer at 1 stream) and `fmg_fine_timing` (its metric,
   cross-correlation tree and search, 76,621 to 129,662 cells each) contain
   logic over 40,000 cells that has no smaller size or sub-unit, so
