@@ -112,7 +112,7 @@ are from the separate runs each row names.
 | Residual CFO, 10 dB | at most 2% of the spacing | SUI-3: RMS 0.429%, 99.9th percentile 2.11%, worst 3.04% over 7,980 frames, 12 of them over 2%. Mobile SUI-3: RMS 0.508%, 99.9th percentile 2.24%, worst 3.05% over 7,974 frames, 17 of them over 2%. Design and model alike. Missed per frame (known issues) | the two runs above |
 | Equalized-carrier error by level, SUI-1, 30 dB | within 64 LSB RMS and 256 LSB peak | worst record RMS and peak at 0, -9, -18, -27, -36, -45, -54 and -63 dB: 12.6/50, 10.0/34, 11.4/59, 9.1/37, 12.0/38, 15.8/115, 10.8/38 and 9.3/39 LSB. Frames were found at every level, so the sweep did not reach a level where detection stops | `make -C dv/tb test TESTS=level_sweep` |
 | Dropped samples, 32 streams at 11 Msps | none over 200 frames each | none: 32 streams at 11 Msps, 200 frames each (1,056-sample frames of preamble, FCH and one symbol at a 1/32 prefix, gaps of 700 to 763 samples), 6,400 of 6,400 frames found and matched, OVERFLOW zero on every stream, all 10 parts pass | `dv/tb/targets.sh target_nodrop 0 9 2` on commit e042b71 |
-| Tests | all pass | 98 passed, 0 failed, no known failures, on commit ef1e0f8, whose RTL is this tree's. The unit tests changed after it (the channel estimator's low-noise frames, the pilot tracker's drift step) pass on their own | `make test`, `dv/unit/sym/run.sh`, `dv/unit/pilot/run.sh` |
+| Tests | all pass | 98 passed, 0 failed, no known failures, on commit 1a70f27, whose RTL and tests are this tree's | `make test` inside `.ci/run` |
 | Line and branch coverage | 90% each | 97.9% lines (695 of 710), 99.1% branches (1,324 of 1,336), 55 of 55 cover points, over the 1- and 8-stream builds, on this tree | `make coverage` |
 | Formal proofs | pass | 22 of 22 proofs and their four concurrent-SVA simulations (bounds in Formal proofs, "Results"), on this tree | `make formal` |
 | Mutants | all killed, at most two waived | 54 killed, 1 waived with its reason, 3 proved equivalent (m40 by `formal/pilot_busy`, m06 by `formal/est_busy`, m53 by `formal/pilot_finish`) and 1 whose line is gone (m11), of 59 rows (deliberate one-line RTL faults applied to copies, `dv/mutants/table.rst`). The kills come from `make mutants` and from runs of the rows added since, m57 and m58 after their new test cases (the estimator test's low-noise frames, the pilot test's drift step). Run alone, m06 and m53 survive their tests | `make mutants`, `MUTANT_JOBS=1 dv/mutants/run.sh m53 m57 m58` |
@@ -122,7 +122,7 @@ are from the separate runs each row names.
 | RTL with the ASAP7 macro models | passes | `single_smoke` (1 stream) and `aligned32` (32 streams) pass, after the RAM wrapper lost its read hold in the history and reorder banks | `make gates-macros`, `make gates-macros GATES_STREAMS=32 GATES_TEST=aligned32` |
 | Gate-level checks, one-stream netlist | from X, every control output known after reset, and one top-level test passes | reset check passes: every control output known in all 413 cycles checked, on the flow's 771,866-cell netlist with the PDK's cell models (Icarus build 213 s and 8.8 GB, run 412 s and 3.3 GB). `single_smoke` has no result, because its Verilator build was stopped after 47 minutes in the inline stage (known issues) | `make gates-reset`, `make gates-test GATES_JOBS=1` with `GATES_NETLIST` naming the netlist of `make synth SYN_PARAMS="NUM_STREAMS 1" SYN_VARIANT=base_s1` on commit e042b71 |
 | Simulation speed | | 10,000 to 19,000 cycles/s a run with five runs side by side on a loaded 8-core machine | `make -C dv/tb test` (`build/tb/results.txt`) |
-| Target run time | | `target_sui3` and `target_mobile`, 40 parts (8,000 frames) each, side by side with 4 jobs each, in about 100 minutes, and `target_nodrop` 10 parts in 13 minutes with 3 jobs, on the shared 8-core machine | `dv/tb/targets.sh` |
+| Target run time | | `target_sui3` and `target_mobile`, 40 parts (8,000 frames) each, in about 82 minutes each with 3 jobs, and `target_nodrop` 10 parts in about 23 minutes with 2 jobs, all three side by side with a synthesis and a layout on the shared 8-core machine (commit e042b71) | `dv/tb/targets.sh` |
 | CI time | half an hour | 23 minutes for release 1.0, not measured on this tree | `.ci/run` |
 
 ### Synthesis by unit
@@ -281,7 +281,10 @@ test: the failing tests stay in the suite.
   ingress. The ingress and CFO layouts repair that case, the CFO's on an
   older commit, and the engine and the correlator have not been laid out.
   `make synth` of the full design took 2 hours 4 minutes on the loaded
-  machine, with a peak of 3.1 GB.
+  machine, with a peak of 3.1 GB. The one-stream build meets the clock at
+  synthesis by only +1.8 ps, on a path from the engine's buffer select
+  through a chain of ten fan-out buffers into the history's macro address,
+  so its layout may not close without a change there.
 - A stream does not search from a plateau's first sample to its decision
   (about 900 samples at 11 Msps with a full job queue). After a tracked
   frame it searches again from the search sample `w + 320 + CP`, so a
