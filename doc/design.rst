@@ -688,11 +688,40 @@ follows its window's launch by at most about 3,000 cycles, and a
 search sample, so a tag cannot come round again while an event of an older
 frame is still pending.
 
-The output buffer keeps SYMBOL records in a 512-beat RAM FIFO and pending
-FRAME headers in one slot per stream. An age matrix orders headers that
-become due together. A header waits while any earlier record of its own
-stream is still in the buffer or on the bus, which never delays it while
-``tready`` stays high.
+The output buffer keeps SYMBOL records in a 512-beat RAM FIFO. FRAME
+headers wait in a head slot per stream, in flops, with up to three more
+of the same stream queued behind it in a RAM of four words a stream
+(``fmg_ram_1r1w``, 128 words of 154 bits at 32 streams). A stream can be
+decided again before its FRAME has left, for example after a preamble-only
+burst at a 1/32 prefix, so one slot a stream is not enough. Only the head
+slots compete for the bus. When a head leaves or the scan finds it stale,
+the stream's next queued header is read and written into the slot in the
+following cycle, where its due flag is set up as for a header that has
+just arrived. A scan drop waits while a header is loaded, so the RAM sees
+at most one read a cycle.
+
+An age matrix over the head slots keeps the order in which they fell due.
+A slot that falls due becomes younger than every slot already due, and
+slots that fall due in the same cycle are ordered by stream. Release
+cycles are distinct and a header normally falls due one cycle before its
+release cycle, so this is release order without any compare of two
+release cycles, and a late header or one that reaches the slot after its
+release cycle takes its place behind the headers already due. A head waits
+while any earlier record of its own stream is still in the buffer or on
+the bus.
+
+A header that arrives while four of its stream wait overwrites the newest
+queued word, and that FRAME counts in ``DROPPED``. The count bus has one
+``DROPPED`` entry, and a record dropped at its header can take it in the
+same cycle, so the FRAME's event then waits one cycle in a register.
+Record headers are at least 101 beats apart and the fine-timing engine
+sends at most one header every other cycle, so one register is enough.
+
+The event that releases a frame's symbol windows names the departing
+FRAME's 16-bit frame count, and the window reader takes it only for the
+frame whose windows it holds. Without it, an earlier FRAME of the stream
+that left after the next decision would release the new frame's windows
+ahead of their own FRAME.
 
 Area
 ~~~~

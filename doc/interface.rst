@@ -530,8 +530,10 @@ field. We count from ``wB`` because the NCO then multiplies the CFO by a
 count of at most 65,536 samples instead of the 32-bit sample index.
 
 The section-B window is read as soon as the decision exists. A symbol
-window is *ready* once its last sample has arrived and the stream's FRAME
-record has left, so a stream's FRAME always precedes its SYMBOL records.
+window is *ready* once its last sample has arrived and its own frame's
+FRAME record has left, so a frame's FRAME always precedes its SYMBOL
+records, also when an earlier FRAME of the stream leaves after the frame
+was decided.
 The FFT takes one window at a time, for 256 cycles each. Among the windows
 that are ready, the one closest to being overwritten goes first (slack
 ``w + 1024 - written`` in samples of its own stream, the lower stream on a
@@ -773,8 +775,35 @@ SYMBOL record would not fit, the record is dropped whole and counted in
 FRAME headers share a release cycle, because their last section-B samples
 arrived in different cycles. A FRAME held back by a stalled sink leaves at
 the first beat boundary after its release cycle and is counted in
-``STALLED``, apart from late decisions. Two held FRAMEs leave in release
-order.
+``STALLED``, apart from late decisions.
+
+Every found frame's FRAME is kept until it leaves, including when the
+stream is decided again before it has left. The FRAMEs of a stream wait in
+the order of their decisions, which is also their release order, and up to
+four of one stream can wait at once. While ``tready`` stays high no more
+than three ever wait together. Two found decisions of a stream lie at
+least ``272 + CP + S`` samples and a job apart (a plateau, WAIT_B and the
+job), so the third decision after a frame's sample ``e`` comes at least
+843 samples and three jobs after ``e``. That is later than the frame's
+FRAME leaves even at the highest stream rate, 825 samples at one sample a
+round plus at most about 20 samples behind records of its own stream. A
+fourth FRAME therefore waits only while the sink stalls. A
+FRAME decided while four of its stream wait takes the place of the newest
+of them. That FRAME is lost and counted in ``DROPPED``, and its frame sends
+no SYMBOL record, because its symbol windows wait for its FRAME and the
+newer decision drops them.
+
+FRAMEs that are held together leave in the order in which they fell due.
+A FRAME falls due in its release cycle, a late one when it is decided,
+and one that waits behind an earlier FRAME of its own stream no sooner
+than two cycles after that FRAME is first shown on ``m_axis`` (or is
+discarded as stale). FRAMEs that fall due in the same cycle leave lower stream first.
+A FRAME can fall due behind another of its own stream only after a stall
+of about 9,000 cycles, so for shorter stalls this is release order for
+every FRAME that is not late. Release cycles are compared modulo 2^20. A
+FRAME that waits behind another of its own stream for more than 2^19
+cycles (a stall of over 1.2 ms) may be taken as not yet due when it
+reaches the front, and then leaves up to 2^20 cycles later.
 
 Registers
 ---------
@@ -862,7 +891,7 @@ c     Name         Counts
 3     FRAMES       FRAME records sent on the output
 4     FALSE        false detections (plateau too long, metric below THR128)
 5     SYMBOLS      SYMBOL records sent on the output
-6     DROPPED      SYMBOL records dropped by the output buffer
+6     DROPPED      records dropped by the output buffer (FRAME or SYMBOL)
 7     EVICTED      windows overwritten before they were read
 8     LATE         decisions released late
 9     STALLED      FRAMEs held back by the sink
@@ -894,7 +923,7 @@ cycles after the drain and takes 30 wait states.
 
 FRAMES and SYMBOLS count what left the block. A FRAME counts when its
 header beat is accepted by the sink, and a SYMBOL record when its last data
-beat is. A SYMBOL record dropped for a full buffer counts in ``DROPPED``
+beat is. A record that the output buffer drops counts in ``DROPPED``
 only, and a FRAME header or SYMBOL record that a restart discards counts in
 ``STALE`` only, so for every stream the records seen on ``m_axis`` since
 the counters were last cleared equal ``FRAMES`` and ``SYMBOLS`` exactly once
@@ -961,7 +990,9 @@ slip or search sample of a replaced frame       no effect on the new frame, not 
 switch to SEARCH and a plateau start together   PLATEAU
 table write or BUILD while not IDLE             ``pslverr``, no effect
 BUILD while a build runs                        not IDLE, so ``pslverr``
-two FRAMEs due in one cycle (stalled sink)      earlier release first, then the lower stream
+a FRAME decided while its stream's FRAMEs wait  waits behind them, leaves at its own release cycle
+a FRAME decided while four of its stream wait   replaces the newest, which counts in ``DROPPED``
+FRAMEs held by a stalled sink                   in the order they fell due, lower stream first within a cycle
 =============================================== ===========================================================
 
 Accuracy against the model
