@@ -388,7 +388,7 @@ says so, and the README lists it among the known issues.
        complete, and the block does that.
      - medium
      - The specification states when a window's read starts and that a
-       slip is posted 900 to 1,100 cycles later. A window read as it
+       slip is posted 955 to 1,150 cycles later. A window read as it
        completes passes its slip to the next window, and only windows read
        back to back when the FRAME leaves pass it further (the FCH at
        11 Msps). The model evaluates this from sample arrival cycles and

@@ -95,11 +95,16 @@ stream's input FIFO full       dropped                              ``OVERFLOW``
 otherwise                      written to the FIFO                  ``ACCEPTED`` (stream)
 ============================== ==================================== =====================
 
-Each stream's FIFO holds four samples. Fullness is judged on the FIFO as it
-stood at the start of the cycle, so a beat that arrives in the cycle in
-which a full FIFO is popped is dropped. Stream ``s`` owns slot ``s`` of a
+Each stream's FIFO holds four samples. Stream ``s`` owns slot ``s`` of a
 32-cycle round (cycle counter modulo 32), and its slot pops one sample if
 there is one, so a stream can take one sample every 32 cycles (13.28 Msps).
+A beat enters the FIFO in the cycle after it arrives, so the slot's pop
+takes only beats that arrived two or more cycles before it. A beat that
+arrives in the cycle before the slot finds the FIFO as it stood before the
+pop and is dropped when it is full. One that arrives in the slot's own
+cycle finds the place the pop freed. For example, after a slot, five beats
+in a row that start 28 cycles later are all accepted, and five that start
+31 cycles later overflow on the fifth.
 At 11 Msps the FIFO only absorbs bursts from the channelizer. A sample
 already in the FIFO when its stream is disabled is popped and discarded,
 and counted in ``FLUSHED``. So for every stream, beats sent in the stream's
@@ -207,10 +212,12 @@ For example, a frame at a 1/8 prefix whose last window starts at index
 10,000 has ``s = 10,352``. Samples up to 10,351 are searched in TRACK, and
 the sums in SEARCH start with sample 10,352.
 
-The switch also needs the read of the last window to have ended, and that
-read starts only once the window's last sample is in and the FRAME has
-left. The read ends at most ``64 + CP`` samples before ``s``. When it ends
-after sample ``s - 1`` has been processed, the stream enters SEARCH at once,
+The switch also needs the copy of the last window to have ended, and it
+does not wait for the window's pass through the FFT. The copy starts only
+once the window's last sample ``w + 255 = s - 65 - CP`` is in and the
+FRAME has left, so it never ends more than ``65 + CP`` samples before
+``s``. When the copy ends after sample ``s - 1`` has been processed, the
+stream enters SEARCH at once,
 and its correlator start is the first sample it processes after that. It
 then searches from a later sample than ``s``, never an earlier one, and
 keeps searching in TRACK until the switch. This happens in two cases.
@@ -225,17 +232,20 @@ keeps searching in TRACK until the switch. This happens in two cases.
   so only older windows go ahead of the last one, and the history holds at
   most three unread windows of a stream, because their starts are at least
   ``256 + CP`` apart and lie within its last 1,024 samples. With 32 streams
-  at most 95 windows of 256 cycles go first, 24,320 cycles or 630 samples
-  at 11 Msps. With the read itself the switch comes at most about 640
-  samples after ``w + 255``, which is at most about 570 samples after
-  ``s``. Aligned streams come near this just after their FRAMEs have left
+  at most 95 windows go first, and they pass the FFT at 256 cycles each
+  while the next is copied, 24,320 cycles or 630 samples at 11 Msps. With
+  the last window's own copy the switch comes at most about 640 samples
+  after ``w + 255``, which is at most about 570 samples after ``s``. Aligned streams come near this just after their FRAMEs have left
   and release the windows they held back. A stream that runs alone is late
   by a few samples at most.
 
 A tracked frame is *open* from its found decision until the stream switches
 at its search sample, the stream is restarted or disabled, or a plateau is
 too long. While it is open, the frame's windows go on being read during a new
-plateau and its job, and a false decision returns the stream to TRACK.
+plateau and its job, and a false decision returns the stream to TRACK. A
+frame also closes when its search sample has been processed and the read
+of its last window has ended while the stream is in a new plateau or job.
+A false decision of that job then resumes SEARCH on the running sums.
 
 Every found decision replaces the stream's earlier frame, whatever state
 the detection started in. Windows of the earlier frame that have not been
@@ -357,8 +367,9 @@ and its other fields are zero.
 First arrival
 ~~~~~~~~~~~~~
 
-The clean samples are cross-correlated with the sign of the first 128
-reference samples, ``s(k) = sgn(Re ref(k)) - j sgn(Im ref(k))`` with
+Without a built reference the cross-correlation is skipped: ``l_fa = 0``,
+``frac = 0`` and ``far`` is clear. Otherwise the clean samples are
+cross-correlated with the sign of the first 128 reference samples, ``s(k) = sgn(Re ref(k)) - j sgn(Im ref(k))`` with
 ``sgn(0) = +1``:
 
 .. code-block:: text
@@ -534,13 +545,22 @@ window is *ready* once its last sample has arrived and its own frame's
 FRAME record has left, so a frame's FRAME always precedes its SYMBOL
 records, also when an earlier FRAME of the stream leaves after the frame
 was decided.
-The FFT takes one window at a time, for 256 cycles each. Among the windows
-that are ready, the one closest to being overwritten goes first (slack
-``w + 1024 - written`` in samples of its own stream, the lower stream on a
-tie). A window's read starts within 64 cycles after the latest of the
-arrival of its last sample, the FRAME's departure and the read start of the
-stream's previous window plus 256 cycles. It starts later only while the
-FFT reads windows of other streams. A window whose first sample has been
+
+A window's read copies it from the history into one of two window buffers,
+in 64 history accesses of one column of four samples each. The accesses
+share the history banks with the slot pipeline and the fine-timing engine,
+so the copy ends 69 to 261 cycles after the read starts. The FFT takes a
+full buffer, 256 samples on consecutive cycles, as soon as it has taken the
+other one, so one window passes the FFT while the next is copied. Among the
+windows that are ready, the one closest to being overwritten starts first
+(slack ``w + 1024 - written`` in samples of its own stream, the lower
+stream on a tie). A window's read starts within 64 cycles after the latest
+of the arrival of its last sample, the departure of its FRAME (for a symbol
+window), the end of the previous copy and a buffer becoming empty, which
+happens when the FFT has taken its last sample. It starts later only while
+windows of other streams are read. A stream's next read can therefore
+start soon after its previous copy has ended, and windows that are ready
+together pass the FFT back to back. A window whose first sample has been
 overwritten is dropped, counted in ``EVICTED``, and the stream goes on with
 its next window.
 
@@ -627,7 +647,8 @@ starts late). The angle of a sum that is exactly zero is taken as zero, so
 a window of zeros gives ``phi = 0`` and ``delta = 0`` and calls no slip.
 When ``delta > 0.5`` the stream's windows that have not been read yet move
 one sample earlier, and when ``delta < -0.5`` one sample later (``SLIPS``
-counts them). The slip is posted 900 to 1,100 cycles after the read of its
+counts them). The slip is posted 886 cycles after the FFT takes the first
+sample of its window, which is 955 to 1,150 cycles after the read of its
 window started, and it reaches the first window of the stream whose read
 has not started by then. A window read before the stream's previous slip
 took effect calls no slip, whatever its ``delta``, because its offset does
@@ -640,7 +661,7 @@ user can always relate the values to the window actually used.
 Say the slip reaches the ``L``-th window after the one that called it. A
 window read as it completes has ``L = 1``, because the next window
 completes a symbol later (at least 10,200 cycles, 264 samples at 11 Msps),
-while the slip is posted at most 1,164 cycles after the caller's last
+while the slip is posted at most 1,214 cycles after the caller's last
 sample arrives. The exception is the windows that complete before the
 FRAME leaves. They are read back to back when it leaves, so a slip of one
 of them passes the others by and reaches the first window that completes
@@ -662,15 +683,18 @@ Rate    Prefix Read when the FRAME leaves Next window completes      FCH's L
 11 Msps 1/32   FCH and symbol 1           4,045                      2
 ======= ====== ========================== ========================== =======
 
-Every other window has ``L = 1``. At 8 Msps the FCH's slip is posted at
-most 1,164 cycles after the FRAME leaves, and at 11 Msps that of symbol 1
-at most 1,484 cycles after, both before the next window completes. A full
+Every other window has ``L = 1``. At 8 Msps the FCH's read starts at most
+64 cycles after the FRAME leaves and its slip is posted at most 1,214
+cycles after it. At 11 Msps the read of symbol 1 starts at most 64 cycles
+after the FCH's copy has ended, 389 cycles after the FRAME leaves, and its
+slip is posted at most 1,539 cycles after it. Both come before the next
+window completes. A full
 job queue changes nothing here, because the FRAME leaves a fixed time
 after section B whatever the queue. Each step of BACKOFF above 4 moves the
 windows one sample earlier against the FRAME's departure, and a far
 placement moves them later. Windows of other streams at the FFT delay a
 read, but a window read as it completes keeps ``L = 1`` while its wait
-stays under a symbol less 1,164 cycles (9,036 cycles or 35 windows at
+stays under a symbol less 1,214 cycles (8,986 cycles or 35 windows at
 11 Msps and 1/32). Other streams' windows can also come between two
 windows of a stream that are ready together, for example between the FCH
 and symbol 1 of streams aligned at 11 Msps, and then give the FCH
@@ -724,6 +748,8 @@ stream. SYMBOL records leave whole and in order per stream. A FRAME header
 may be placed between two beats of another stream's SYMBOL record (AXI4-Stream
 allows interleaving of different TIDs), but never inside a record of its own
 stream, and it leaves only after every earlier record of its own stream.
+The beats of a SYMBOL record are consecutive, apart from FRAME headers of
+other streams placed between them.
 
 FRAME header (``tuser = 0``):
 
@@ -822,7 +848,9 @@ Read data of every register but the counters is taken in the setup phase of
 the access. An event happens in the cycle in which its unit reports it to
 the register file. It reaches its IRQ_STATUS bit and BAD_TID one cycle
 later, and a new event wins over a write-one-to-clear of the same bit in
-the same cycle.
+the same cycle. Reserved bits read as zero and ignore writes, as do the
+ENABLE and RESTART bits of streams at or above ``NUM_STREAMS`` and
+IRQ_ENABLE bits above 9.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -846,7 +874,8 @@ IDLE is set when every stream is disabled and in state IDLE, every input
 FIFO is empty, no BUILD is starting and no job, window, symbol or record is
 in flight. BUILD_PENDING is set by BUILD and cleared, with IRQ_STATUS bit 7,
 once the inverse transform has passed through the FFT and the reference is
-ready. APB reads of the table are served from a copy kept in the register
+ready. A table write leaves the built reference and REF_READY as they are
+until the next BUILD. The channel estimate uses the table as written. APB reads of the table are served from a copy kept in the register
 file, so they never wait for the table RAM. The table is a RAM: a reset
 leaves its contents alone, and it powers up unknown.
 
@@ -939,18 +968,25 @@ records carry the epoch they were made in, and an item found with an old
 epoch is discarded where it is found and counted in ``STALE``. No work of an
 old frame reaches a new one.
 
-A restart (a one in RESTART, or enabling a disabled stream) is applied in
-the stream's next slot, within one round of 32 cycles. It steps the epoch,
-enters SEARCH with the programmed configuration and clears the stream's
-correlator. The other streams run on untouched, and the stream's counters
+A restart (a one in RESTART, or enabling a disabled stream) is taken in
+the stream's first slot after the write completes and acts 24 cycles after
+that slot. It steps the epoch, enters SEARCH with the programmed
+configuration and clears the stream's correlator. From then on STATE shows
+the new state and epoch, and an item of the old epoch is discarded where
+it is found. A FRAME of the old epoch that is due up to 24 cycles after the
+slot still leaves. A restart of a disabled stream steps its epoch and
+leaves it in IDLE. The other streams run on untouched, and the stream's counters
 keep counting. A preamble whose first sample is the first sample the
 stream processes after the restart is found like any other. A restart in
 the middle of a frame's symbols starts the search inside data, and the
 burst's end can still give a false FRAME. That FRAME no longer hides the
 next one, because the stream searches while it tracks, and the next real
 preamble is found and its frame replaces the false one. The blind interval
-from a plateau to its decision still applies. Disabling steps
-the epoch, enters IDLE and drops the stream's input.
+from a plateau to its decision still applies. A disable is taken and acts
+like a restart, in the stream's first slot after the write of ENABLE
+completes and 24 cycles after that slot, and it steps the epoch and enters
+IDLE. The stream's input beats are dropped from the cycle after that write,
+and samples that its slot pops from then on are counted in ``FLUSHED``.
 
 Software must not step one stream's epoch (by restarts, disables and
 enables together) more than 15 times within any 26,400 cycles
@@ -1018,7 +1054,7 @@ frame start index ``F``         within 1 sample of the model, when the model's m
                                 (near and far) are more than 2^-8 from their threshold; equal RMS
                                 error within 1 sample over a target run
 CFO                             within 16 LSB (0.002 subcarrier)
-FRAME ``frac``                  within 4 LSB
+FRAME ``frac``                  within 4 LSB, same F
 FRAME ``far``                   equal, same ``F``
 FRAME ``metric``                within 1, same ``F``
 FRAME ``low``                   equal, same ``F``, unless ambiguous (below)
@@ -1027,7 +1063,8 @@ SYMBOL window time              within 1 sample of the model's plus the differen
 SYMBOL ``phase``                within 64 LSB of ``phase_m + (cfo_m - cfo) (w - wB) / 32``, same
                                 window, unless ambiguous
 SYMBOL ``frac``                 within 4 LSB when both use the same window, unless ambiguous
-equalized subcarrier            within 64 LSB RMS over a record and 256 LSB peak of the model's
+equalized subcarrier            within 64 LSB RMS over a record and 256 LSB peak, in the
+                                magnitude of the complex difference, of the model's
                                 value times ``exp(-j (dphi + 2 pi k dd / 256))``, same window,
                                 over the carriers whose model reliability is at least 1.0 and
                                 whose ``|H(k)|^2`` is at least 1/128 of the frame's mean,
@@ -1040,9 +1077,16 @@ are the FRAME CFO fields of the block and the model, ``w`` and ``wB`` the
 start indices of the symbol's window and of its frame's section-B window,
 and the sum is taken modulo 2^16. In the subcarrier row ``dphi`` is the block's phase minus that sum
 (in radians, pi = 2^15 LSB). With ``f = frac - 128 delta_m``, the block's
-SYMBOL ``frac`` less the model's ``delta`` in 1/128 sample, ``dd`` is
-``(f - 1/2) / 128`` for ``f > 1/2``, ``(f + 1/2) / 128`` for ``f < -1/2``
-and zero otherwise.
+SYMBOL ``frac`` less the model's ``delta`` in 1/128 sample, ``dd`` is the
+value in ``[(f - 1/2) / 128, (f + 1/2) / 128]`` that brings the model
+closest, and when both ``frac`` fields are saturated at the same end, the
+value within 4.5/128 of zero that does. On a carrier whose model value
+exceeds 1.5 in magnitude the error counts times ``1.5 / |model|``, and a
+carrier whose model value saturates a component is held to 5% of its
+magnitude. Such carriers lie far outside the constellation, where
+``|Y / H|`` approaches 8 (a delay spread beyond ``CP - BACKOFF``), and the
+FFT's permitted 16 LSB peak a bin is several percent of a weak admitted
+``H``.
 
 Each CFO estimate derotates the symbol window and the section-B window
 that gave ``H``, so the two estimates leave common phases that part by
@@ -1053,10 +1097,10 @@ symbol within the CFO bound. The subcarriers carry the same turn in
 residual phase and the ``frac`` difference move them. A ``frac``
 difference of 4 LSB alone moves subcarrier 100 by 628 LSB at unit
 amplitude, which is why the model's values are turned before they are
-compared. We leave out the half LSB that the rounding of ``frac`` can
-hide, because the block turns by its unrounded ``delta`` and a wrong half
-LSB moves a carrier of amplitude 2.4 at ``k = 100`` by 190 LSB. The phase
-and ``frac`` keep their own bounds.
+compared. The block turns by its unrounded ``delta``, which lies within
+half an LSB of its ``frac``, so the true difference lies anywhere in the
+interval that ``dd`` is taken from. The phase and ``frac`` keep their own
+bounds.
 
 Ambiguous records
 ~~~~~~~~~~~~~~~~~
@@ -1090,6 +1134,11 @@ A SYMBOL record is ambiguous in these cases.
   0.0775 rad of +/-pi, where ``delta`` jumps between about +1.27 and -1.27
   sample. The margin is the ``frac`` bound of 4 LSB turned into pair angle
   (``2^-5 * 2 pi 101 / 256``).
+* The FFT's permitted error (4 LSB RMS a bin, in its window and in the
+  section-B window) can move its phase or ``frac`` past its bound. For
+  example, with BACKOFF 62 at a 1/4 prefix and a delay spread of 38
+  samples, that error moves the model's phase over -772 to -298 LSB,
+  against a bound of 64.
 * Its window time is ambiguous.
 
 Window times follow the slips, so a slip that the block may call
