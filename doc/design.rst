@@ -694,21 +694,36 @@ of the same stream queued behind it in a RAM of four words a stream
 (``fmg_ram_1r1w``, 128 words of 154 bits at 32 streams). A stream can be
 decided again before its FRAME has left, for example after a preamble-only
 burst at a 1/32 prefix, so one slot a stream is not enough. Only the head
-slots compete for the bus. When a head leaves or the scan finds it stale,
-the stream's next queued header is read and written into the slot in the
-following cycle, where its due flag is set up as for a header that has
-just arrived. A scan drop waits while a header is loaded, so the RAM sees
-at most one read a cycle.
+slots compete for the bus.
+
+A head leaves in the cycle it is loaded into the output register, or when
+the scan finds it stale. If its stream has a queued header, the RAM read is
+issued in that same cycle and the header is written into the slot in the
+next one, where its due flag is set up as for a header that has just
+arrived. The slot counts as full while that read is in flight. A header
+that arrives goes straight into its slot only when the slot is free or
+leaving in that cycle and nothing is queued or in flight for the stream,
+and otherwise into the RAM. A scan drop waits in any cycle in which a head
+is loaded, so the RAM sees at most one read a cycle.
+
+A header is due once the cycle two ahead of the counter has reached its
+release cycle, so that the output register shows it in that cycle. A
+release cycle is never more than 26,400 cycles ahead, so we take a header
+as due unless its release lies 1 to 26,400 cycles ahead of that count,
+modulo 2^20. That needs no sticky flag for the queued words and only
+misjudges a header that waited more than 2^20 - 26,400 cycles, by at most
+26,400. The ``late`` flag from the engine no longer makes a header due, so
+no FRAME is shown before its release cycle.
 
 An age matrix over the head slots keeps the order in which they fell due.
 A slot that falls due becomes younger than every slot already due, and
 slots that fall due in the same cycle are ordered by stream. Release
-cycles are distinct and a header normally falls due one cycle before its
+cycles are distinct and a header normally falls due two cycles before its
 release cycle, so this is release order without any compare of two
 release cycles, and a late header or one that reaches the slot after its
 release cycle takes its place behind the headers already due. A head waits
 while any earlier record of its own stream is still in the buffer or on
-the bus.
+the bus, and due heads of other streams pass it meanwhile.
 
 A header that arrives while four of its stream wait overwrites the newest
 queued word, and that FRAME counts in ``DROPPED``. The count bus has one

@@ -223,7 +223,7 @@ then searches from a later sample than ``s``, never an earlier one, and
 keeps searching in TRACK until the switch. This happens in two cases.
 
 * The FRAME leaves after sample ``s - 1``. It leaves ``DECISION_LATENCY``
-  cycles after sample ``e`` arrives, about 687 samples at 11 Msps and 497
+  cycles after sample ``e`` arrives, about 683 samples at 11 Msps and 497
   at 8 Msps. With BACKOFF at 4 that is after ``s`` for frames of at most
   one symbol, and at 11 Msps also for frames of two symbols at a prefix of
   1/8 or shorter. The stream then searches from a few samples after its
@@ -523,8 +523,8 @@ total 26,392, rounded up                                        26,400
 =============================================================== ==========
 
 A decision that is ready less than 8 cycles before its release cycle goes
-out as soon as it can, with ``late`` set in its quality, and is counted in
-``LATE``. At rates below 8 Msps late decisions are expected.
+out at its release cycle or as soon as it can after it (Output records),
+with ``late`` set in its quality, and is counted in ``LATE``. At rates below 8 Msps late decisions are expected.
 
 Demodulation
 ------------
@@ -799,37 +799,46 @@ The output buffer holds whole records. When the sink has stalled and a
 SYMBOL record would not fit, the record is dropped whole and counted in
 ``DROPPED``. With ``tready`` high every cycle is a beat boundary and no two
 FRAME headers share a release cycle, because their last section-B samples
-arrived in different cycles. A FRAME held back by a stalled sink leaves at
-the first beat boundary after its release cycle and is counted in
-``STALLED``, apart from late decisions.
+arrived in different cycles. A FRAME that is not late and leaves after its
+release cycle is counted in ``STALLED``.
 
-Every found frame's FRAME is kept until it leaves, including when the
-stream is decided again before it has left. The FRAMEs of a stream wait in
-the order of their decisions, which is also their release order, and up to
-four of one stream can wait at once. While ``tready`` stays high no more
+A stream can be decided again before its FRAME has left, and its FRAMEs
+then wait in the order of their decisions, which is also their release
+order. Up to four FRAMEs of a stream wait at once, where a FRAME waits
+until it is first shown on ``m_axis``. While ``tready`` stays high no more
 than three ever wait together. Two found decisions of a stream lie at
-least ``272 + CP + S`` samples and a job apart (a plateau, WAIT_B and the
-job), so the third decision after a frame's sample ``e`` comes at least
-843 samples and three jobs after ``e``. That is later than the frame's
-FRAME leaves even at the highest stream rate, 825 samples at one sample a
-round plus at most about 20 samples behind records of its own stream. A
-fourth FRAME therefore waits only while the sink stalls. A
-FRAME decided while four of its stream wait takes the place of the newest
-of them. That FRAME is lost and counted in ``DROPPED``, and its frame sends
-no SYMBOL record, because its symbol windows wait for its FRAME and the
-newer decision drops them.
+least ``273 + CP + S`` samples and a job apart (a plateau, WAIT_B and the
+job), and a frame's sample ``e`` comes before the sample that posts its
+job, so the third decision after a frame comes at least 844 samples and
+four jobs after its ``e``. Its FRAME has left by then even at the highest
+stream rate, 825 samples after ``e`` plus its wait behind earlier records
+of its own stream (at most about 650 cycles), because a job takes at least
+210 cycles. A fourth FRAME therefore waits only while the sink stalls.
+When a FRAME is decided while four of its stream wait, the newest of the
+four is lost and counted in ``DROPPED``, stale or not, and the new FRAME
+takes its place. The lost FRAME's frame sends no SYMBOL record, because its
+symbol windows wait for its FRAME and the newer decision drops them. The
+``frame`` field still counts it.
 
-FRAMEs that are held together leave in the order in which they fell due.
-A FRAME falls due in its release cycle, a late one when it is decided,
-and one that waits behind an earlier FRAME of its own stream no sooner
-than two cycles after that FRAME is first shown on ``m_axis`` (or is
-discarded as stale). FRAMEs that fall due in the same cycle leave lower stream first.
-A FRAME can fall due behind another of its own stream only after a stall
-of about 9,000 cycles, so for shorter stalls this is release order for
-every FRAME that is not late. Release cycles are compared modulo 2^20. A
-FRAME that waits behind another of its own stream for more than 2^19
-cycles (a stall of over 1.2 ms) may be taken as not yet due when it
-reaches the front, and then leaves up to 2^20 cycles later.
+A FRAME *becomes due* in its release cycle. It becomes due later in two
+cases: a late FRAME whose release cycle has passed when it is decided
+becomes due two cycles after its decision, and a FRAME that reaches the
+front of its stream's FRAMEs after its release cycle becomes due two
+cycles after the FRAME ahead of it is first shown on ``m_axis``, or three
+cycles after that one is discarded as stale. No FRAME is shown before it is
+due. Of the FRAMEs that are due, the one that became due first is shown
+first, and among those that became due in the same cycle the lower stream.
+A FRAME whose stream still has an earlier record in the buffer or on the
+bus is passed over until that record has left. So with the sink stalled,
+held FRAMEs leave in release order unless a FRAME reached the front of its
+stream after its release cycle. A release cycle more than 26,400 cycles
+ahead cannot occur, so a FRAME counts as due once the cycle counter is no
+more than 26,400 cycles before its release cycle modulo 2^20. A FRAME that
+waits more than 2^20 - 26,400 cycles behind others of its stream can
+therefore be held up to 26,400 cycles longer. The window reader matches a
+departing FRAME with its frame by the 16-bit ``frame`` field, so this
+holds while fewer than 65,536 frames of the stream are decided during one
+FRAME's wait.
 
 Registers
 ---------
@@ -990,8 +999,9 @@ and samples that its slot pops from then on are counted in ``FLUSHED``.
 
 Software must not step one stream's epoch (by restarts, disables and
 enables together) more than 15 times within any 26,400 cycles
-(``DECISION_LATENCY``). A FRAME header can wait that long for its release
-and is compared with the epoch only when it is taken, so a 16th step would
+(``DECISION_LATENCY``), or within a FRAME's wait while the sink stalls. A
+FRAME header can wait that long for its release and is compared with the
+epoch only when it is taken, so a 16th step would
 bring its old epoch value round and the header would pass as current. The
 block does not check this rate.
 
@@ -1028,7 +1038,7 @@ table write or BUILD while not IDLE             ``pslverr``, no effect
 BUILD while a build runs                        not IDLE, so ``pslverr``
 a FRAME decided while its stream's FRAMEs wait  waits behind them, leaves at its own release cycle
 a FRAME decided while four of its stream wait   replaces the newest, which counts in ``DROPPED``
-FRAMEs held by a stalled sink                   in the order they fell due, lower stream first within a cycle
+FRAMEs due together (stalled sink)              in the order they became due, then the lower stream
 =============================================== ===========================================================
 
 Accuracy against the model
