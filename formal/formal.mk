@@ -16,11 +16,13 @@ FORMAL_PROOFS := \
   ft_queue:prove \
   ft_queue:cover \
   ft_stale:prove \
+  ft_stale:spacing \
   ft_stale:cover \
   fft_reorder: \
   history: \
   out_buf:stable \
   out_buf:records \
+  out_buf:frames \
   out_buf:cover \
   regs_counters:prove \
   regs_counters:cover \
@@ -33,11 +35,12 @@ FORMAL_PROOFS := \
   pilot_finish:cover
 
 # Harness runs in Verilator with random stimulus, each with its unit's sources
-FORMAL_SIMS := ingress ft_queue fft_reorder history
+FORMAL_SIMS := ingress ft_queue fft_reorder history out_buf
 FORMAL_SIM_SOURCES_ingress := rtl/fmg_ram_1r1w.sv rtl/fmg_ingress.sv
 FORMAL_SIM_SOURCES_ft_queue := rtl/fmg_ram_1r1w.sv rtl/fmg_ft_queue.sv
 FORMAL_SIM_SOURCES_fft_reorder := rtl/fmg_ram_sp.sv rtl/fmg_fft_reorder.sv
 FORMAL_SIM_SOURCES_history := rtl/fmg_ram_sp.sv rtl/fmg_history.sv
+FORMAL_SIM_SOURCES_out_buf := rtl/fmg_ram_1r1w.sv rtl/fmg_out_buf.sv
 
 FORMAL_JOBS ?= $(shell nproc)
 formal_name = $(subst :,_,$(patsubst %:,%,$(1)))

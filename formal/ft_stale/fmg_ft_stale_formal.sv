@@ -5,10 +5,13 @@
 // in every cycle. What is left is the engine's own control, the job queue and
 // the decision unit, driven by free jobs, epochs and history responses. A
 // stale job taken in the same cycle as a stale decision is discarded must be
-// reachable, and its held count must never meet another stale event.
+// reachable, and its held count must never meet another stale event. The
+// FRAME header spacing that the output buffer relies on is checked here too.
 module fmg_ft_stale_formal
   import fmg_pkg::*;
-(
+#(
+    parameter bit LIMIT_PUSHES = 1'b1
+) (
     input logic clk,
 
     input logic      [  CYCLE_W-1:0]              sched_all_cycle,
@@ -48,8 +51,10 @@ module fmg_ft_stale_formal
     end
   end
 
-  m_pushes_bounded :
-  assume property (@(posedge clk) !rst_n || !cfo_ft_valid || pushes_q < 2'(PUSHES_MAX));
+  if (LIMIT_PUSHES) begin : g_limit
+    m_pushes_bounded :
+    assume property (@(posedge clk) !rst_n || !cfo_ft_valid || pushes_q < 2'(PUSHES_MAX));
+  end
 
   // Design under test
   hist_req_t     ft_hist_req;
@@ -101,16 +106,23 @@ module fmg_ft_stale_formal_probe
     input logic                      stale_hold_q,
     input logic       [STREAM_W-1:0] take_stream_q,
     input logic       [STREAM_W-1:0] count_stream,
-    input count_bus_t                ft_regs_count
+    input count_bus_t                ft_regs_count,
+    input logic                      ft_out_header_valid
 );
 
   logic both_q = 1'b0;
+  logic header_valid_q = 1'b0;
   logic [STREAM_W-1:0] both_stream_q;
 
   always_ff @(posedge clk) begin
-    both_q        <= rst_n && take_stale && count_stale;
-    both_stream_q <= count_stream;
+    both_q         <= rst_n && take_stale && count_stale;
+    both_stream_q  <= count_stream;
+    header_valid_q <= rst_n && ft_out_header_valid;
   end
+
+  // The output buffer takes at most one FRAME header every other cycle
+  a_header_spacing :
+  assert property (@(posedge clk) !rst_n || !(ft_out_header_valid && header_valid_q));
 
   c_stale_both :
   cover property (@(posedge clk) rst_n && take_stale && count_stale);
@@ -132,12 +144,13 @@ module fmg_ft_stale_formal_probe
 endmodule
 
 bind fmg_fine_timing fmg_ft_stale_formal_probe u_stale_probe (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .take_stale   (take_stale),
-    .count_stale  (count_stale),
-    .stale_hold_q (stale_hold_q),
-    .take_stream_q(take_stream_q),
-    .count_stream (count_stream),
-    .ft_regs_count(ft_regs_count)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .take_stale         (take_stale),
+    .count_stale        (count_stale),
+    .stale_hold_q       (stale_hold_q),
+    .take_stream_q      (take_stream_q),
+    .count_stream       (count_stream),
+    .ft_regs_count      (ft_regs_count),
+    .ft_out_header_valid(ft_out_header_valid)
 );
