@@ -357,6 +357,20 @@ test: the failing tests stay in the suite.
   decision or a backlog of aligned FRAMEs a slip from a window read back
   to back can reach another window than the model's. Only the one-sample
   window tolerance covers this outside the exact-window tests.
+- The model and the scoreboard lag four rules of the specification. The
+  model still takes a window's read as its 256 cycles at the FFT and a
+  slip's posting as 900 to 1,100 cycles after the read starts, where the
+  block copies a window in 69 to 261 cycles and posts the slip 955 to 1,150
+  cycles after the read starts, so the model's slip reach and alternate
+  window times rest on the old figures. The model does not mark a record
+  ambiguous when the FFT's permitted error can move its phase or `frac`
+  past the bound. The scoreboard takes the subcarrier error component by
+  component (the RMS over both components and the larger component error
+  as the peak), which is up to 1.41 times looser than the bound on the
+  magnitude of the complex difference. It still turns the model by
+  `(f - 1/2) / 128` rather than the best value in the interval, and it
+  neither scales carriers beyond 1.5 in magnitude nor holds saturated ones
+  to 5%.
 - Pilot drift is tracked, without noise, below 0.227 sample a symbol (710
   ppm at a 1/4 prefix, 861 ppm at 1/32). Noise narrows it.
 - The FFT's output value is undefined while `out_valid` is low, because the
