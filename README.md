@@ -344,8 +344,8 @@ test: the failing tests stay in the suite.
   from its own subcarriers, have the model's signs and lie within 0.9% of
   the model's values, and by the specification's formula they give
   12.4/128 sample. A rounding difference under 1% thus moves `delta` by 7
-  LSB. The ambiguity rules of the specification need a margin on the size
-  of the pair sum as well. The record's phase and subcarriers pass their
+  LSB. The specification's rule on the FFT's permitted error makes such a
+  record ambiguous, but the model does not apply that rule yet (above). The record's phase and subcarriers pass their
   checks, turned by the block's own `frac`.
 - About 7% of SUI-3 10 dB SYMBOL records are marked ambiguous by the model
   (a faded pilot, a sign decision within 2^-4 of its axis, a pair angle
