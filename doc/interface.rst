@@ -832,8 +832,8 @@ A FRAME whose stream still has an earlier record in the buffer or on the
 bus is passed over until that record has left. So with the sink stalled,
 held FRAMEs leave in release order unless a FRAME reached the front of its
 stream after its release cycle. A release cycle more than 26,400 cycles
-ahead cannot occur, so a FRAME counts as due once the cycle counter is no
-more than 26,400 cycles before its release cycle modulo 2^20. A FRAME that
+ahead cannot occur, so a FRAME counts as due unless its release cycle lies
+1 to 26,400 cycles ahead, modulo 2^20. A FRAME that
 waits more than 2^20 - 26,400 cycles behind others of its stream can
 therefore be held up to 26,400 cycles longer. The window reader matches a
 departing FRAME with its frame by the 16-bit ``frame`` field, so this
