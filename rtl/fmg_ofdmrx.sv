@@ -107,7 +107,7 @@ module fmg_ofdmrx
   decision_t                                ft_all_decision;
   logic                                     ft_out_header_valid;
   header_entry_t                            ft_out_header;
-  stream_event_t                            out_win_header_sent;
+  frame_sent_t                              out_win_header_sent;
   window_done_t                             win_sched_done;
 
   // FFT and symbol path

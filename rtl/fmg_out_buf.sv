@@ -2,9 +2,10 @@
 //
 // SYMBOL records from the equalizer are kept whole in a RAM FIFO, or dropped
 // whole at their header when they are stale or would not fit. FRAME headers
-// wait in one slot per stream until their release cycle, and take the next
-// beat boundary, even inside a record of another stream. An age matrix orders
-// headers that are due together by release cycle, then by stream.
+// wait in a head slot per stream, with up to three more of the stream queued
+// behind it in a RAM, and the head takes the next beat boundary once it is
+// due, even inside a record of another stream. An age matrix over the head
+// slots orders them by the cycle in which they fell due, then by stream.
 module fmg_out_buf
   import fmg_pkg::*;
 #(
@@ -22,7 +23,7 @@ module fmg_out_buf
     input logic         chan_out_valid,
     input record_beat_t chan_out_beat,
 
-    output stream_event_t out_win_header_sent,
+    output frame_sent_t out_win_header_sent,
 
     output logic                     m_axis_tvalid,
     input  logic                     m_axis_tready,
@@ -44,6 +45,19 @@ module fmg_out_buf
   // in the buffer or on the bus
   localparam int unsigned RECORDS_W = 3;
   localparam int unsigned SCAN_W = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
+
+  // FRAME queue behind each head slot, three words used of four
+  localparam int unsigned QUEUE_WORDS = 4;
+  localparam int unsigned QUEUE_LIMIT = 3;
+  localparam int unsigned QUEUE_W = 2;
+  localparam int unsigned QUEUE_ADDRESS_W = $clog2(NUM_STREAMS * QUEUE_WORDS);
+  localparam int unsigned HEADER_W = $bits(header_entry_t);
+
+  // The due flag is set two cycles ahead of the beat, one cycle for the flag
+  // and one for the output register. No release cycle lies further ahead
+  // than the decision latency.
+  localparam logic [CYCLE_W-1:0] DUE_LEAD = CYCLE_W'(2);
+  localparam logic [CYCLE_W-1:0] DUE_WINDOW = CYCLE_W'(DECISION_LATENCY);
 
   // Record FIFO
   logic [FIFO_ADDRESS_W-1:0] write_pointer_q;
@@ -71,20 +85,54 @@ module fmg_out_buf
   logic [NUM_STREAMS-1:0] record_added;
   logic [NUM_STREAMS-1:0] record_removed;
 
-  // Pending FRAME headers, one per stream
+  // Head slots, one per stream
   logic [NUM_STREAMS-1:0] pending_q;
   header_entry_t header_q[NUM_STREAMS];
   logic [NUM_STREAMS-1:0] due_q;
   logic [NUM_STREAMS-1:0] older_q[NUM_STREAMS];
+  logic [NUM_STREAMS-1:0] entering;
+  logic [NUM_STREAMS-1:0] due_next;
+  logic [NUM_STREAMS-1:0] falling;
+  logic [NUM_STREAMS-1:0] staying;
   logic [NUM_STREAMS-1:0] eligible;
   logic [NUM_STREAMS-1:0] winner;
   logic header_win;
+  logic header_load;
   header_entry_t winner_header;
   logic [STREAM_W-1:0] winner_stream;
-  logic [STREAM_W-1:0] arrival_stream;
-  logic [NUM_STREAMS-1:0] arrival_before;
   logic [SCAN_W-1:0] scan_q;
+  logic scan_stale;
   logic scan_drop;
+
+  // Head leaving, one a cycle
+  logic leave_valid;
+  logic [SCAN_W-1:0] leave_stream;
+  logic leave_refill;
+
+  // Queued headers behind the heads
+  logic [QUEUE_W-1:0] queue_count_q[NUM_STREAMS];
+  logic [QUEUE_W-1:0] queue_read_q[NUM_STREAMS];
+  logic [QUEUE_ADDRESS_W-1:0] queue_read_address;
+  logic [QUEUE_ADDRESS_W-1:0] queue_write_address;
+  header_entry_t queue_read_data;
+  logic refill_q;
+  logic [SCAN_W-1:0] refill_stream_q;
+  logic refill_due;
+
+  // Arriving header
+  logic [SCAN_W-1:0] arrival_stream;
+  logic arrival_leaving;
+  logic arrival_in_flight;
+  logic arrival_direct;
+  logic arrival_queued;
+  logic arrival_overflow;
+  logic arrival_due;
+  logic [QUEUE_W-1:0] arrival_offset;
+
+  // DROPPED events
+  logic record_drop;
+  logic dropped_held_q;
+  logic [STREAM_W-1:0] dropped_stream_q;
 
   // Output register
   logic load;
@@ -92,13 +140,18 @@ module fmg_out_buf
   logic [CYCLE_W-1:0] out_release_q;
   logic [EPOCH_W-1:0] out_epoch_q;
   logic frame_accepted;
+  // Only the frame count is taken from the beat on the bus
+  /* verilator lint_off UNUSEDSIGNAL */
+  frame_header_t out_frame_header;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic data_last_accepted;
 
-  // Modular order of two cycle stamps
-  function automatic logic cycle_before(logic [CYCLE_W-1:0] first, logic [CYCLE_W-1:0] second);
-    logic [CYCLE_W-1:0] difference;
-    difference = first - second;
-    return difference[CYCLE_W-1];
+  // A header is due unless its release cycle lies 1 to DUE_WINDOW cycles
+  // ahead of the cycle two ahead of the counter, modulo the stamp width
+  function automatic logic header_due(logic [CYCLE_W-1:0] release_cycle, logic [CYCLE_W-1:0] cycle);
+    logic [CYCLE_W-1:0] ahead;
+    ahead = release_cycle - (cycle + DUE_LEAD);
+    return (ahead == '0) || (ahead > DUE_WINDOW);
   endfunction
 
   // Accept or drop a record at its header beat
@@ -177,59 +230,151 @@ module fmg_out_buf
     end
   end
 
-  assign prefetch_head  = prefetch_q[prefetch_head_q];
+  assign prefetch_head = prefetch_q[prefetch_head_q];
 
-  // Header slots. A header is due one cycle before its release cycle so
-  // that the output register shows it exactly in the release cycle. The
-  // flag is sticky, because the cycle stamp wraps.
-  assign arrival_stream = ft_out_header.stream;
+  // Head leaving and the refill of its slot. A scan drop waits in a cycle
+  // in which a head is loaded, so the queue RAM sees one read a cycle.
+  assign header_load = load && header_win;
+  assign leave_valid = header_load || scan_drop;
+  assign leave_stream = header_load ? SCAN_W'(winner_stream) : scan_q;
+  assign leave_refill = leave_valid && (queue_count_q[leave_stream] != '0);
+  assign queue_read_address = QUEUE_ADDRESS_W'({leave_stream, queue_read_q[leave_stream]});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refill_q <= 1'b0;
+    end else begin
+      refill_q <= leave_refill;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (leave_refill) begin
+      refill_stream_q <= leave_stream;
+    end
+  end
+
+  // Arriving header. It goes straight into its slot only when nothing of its
+  // stream is queued or being refilled, and otherwise behind the queue. With
+  // four of the stream waiting it overwrites the newest queued word.
+  assign arrival_stream = SCAN_W'(ft_out_header.stream);
+  assign arrival_leaving = leave_valid && (leave_stream == arrival_stream);
+  assign arrival_in_flight = refill_q && (refill_stream_q == arrival_stream);
+  assign arrival_direct = (!pending_q[arrival_stream] || arrival_leaving)
+      && (queue_count_q[arrival_stream] == '0) && !arrival_in_flight;
+  assign arrival_queued = ft_out_header_valid && !arrival_direct;
+  assign arrival_overflow = arrival_queued
+      && (queue_count_q[arrival_stream] == QUEUE_W'(QUEUE_LIMIT))
+      && !(leave_refill && arrival_leaving);
+  assign arrival_offset = arrival_overflow ? QUEUE_W'(QUEUE_LIMIT - 1)
+                                           : queue_count_q[arrival_stream];
+  assign queue_write_address = QUEUE_ADDRESS_W'({
+    arrival_stream, queue_read_q[arrival_stream] + arrival_offset
+  });
+
+  // The write goes to the tail and the read to the head of a queue, which
+  // are never the same word in one cycle
+  fmg_ram_1r1w #(
+      .WIDTH(HEADER_W),
+      .DEPTH(NUM_STREAMS * QUEUE_WORDS)
+  ) u_queue_ram (
+      .clk          (clk),
+      .read_enable  (leave_refill),
+      .read_address (queue_read_address),
+      .read_data    (queue_read_data),
+      .write_enable (arrival_queued),
+      .write_address(queue_write_address),
+      .write_data   (ft_out_header)
+  );
+
+  assign arrival_due = header_due(ft_out_header.release_cycle, sched_all_cycle);
+  assign refill_due  = header_due(queue_read_data.release_cycle, sched_all_cycle);
 
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_slot
-    logic [CYCLE_W-1:0] lead_cycle;
     logic arrival;
+    logic refill;
     logic leaving;
+    logic queue_read;
+    logic queue_write;
 
-    assign lead_cycle = sched_all_cycle + CYCLE_W'(2);
-    assign arrival = ft_out_header_valid && (arrival_stream == STREAM_W'(s));
-    assign leaving = (load && winner[s]) || (scan_drop && (scan_q == SCAN_W'(s)));
-    assign arrival_before[s] = cycle_before(
-        ft_out_header.release_cycle, header_q[s].release_cycle
-    ) || ((ft_out_header.release_cycle == header_q[s].release_cycle) && (int'(arrival_stream) < s));
+    assign arrival = ft_out_header_valid && arrival_direct && (arrival_stream == SCAN_W'(s));
+    assign refill = refill_q && (refill_stream_q == SCAN_W'(s));
+    assign leaving = leave_valid && (leave_stream == SCAN_W'(s));
+    assign entering[s] = arrival || refill;
+
+    // The due flag of a head that stays is sticky
+    always_comb begin
+      if (arrival) begin
+        due_next[s] = arrival_due;
+      end else if (refill) begin
+        due_next[s] = refill_due;
+      end else begin
+        due_next[s] = pending_q[s] && !leaving &&
+            (due_q[s] || header_due(header_q[s].release_cycle, sched_all_cycle));
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         pending_q[s] <= 1'b0;
         due_q[s]     <= 1'b0;
       end else begin
-        if (arrival) begin
+        if (entering[s]) begin
           pending_q[s] <= 1'b1;
-          due_q[s] <= ft_out_header.late || !cycle_before(lead_cycle, ft_out_header.release_cycle);
-        end else begin
-          if (leaving) begin
-            pending_q[s] <= 1'b0;
-          end
-          due_q[s] <= pending_q[s] && !leaving && (due_q[s] || !cycle_before(
-              lead_cycle, header_q[s].release_cycle
-          ));
+        end else if (leaving) begin
+          pending_q[s] <= 1'b0;
         end
+        due_q[s] <= due_next[s];
       end
     end
 
     always_ff @(posedge clk) begin
       if (arrival) begin
         header_q[s] <= ft_out_header;
+      end else if (refill) begin
+        header_q[s] <= queue_read_data;
       end
     end
 
-    // Age matrix row and column of the arriving header
+    // Queue count and read pointer
+    assign queue_read  = leave_refill && leaving;
+    assign queue_write = arrival_queued && !arrival_overflow && (arrival_stream == SCAN_W'(s));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        queue_count_q[s] <= '0;
+        queue_read_q[s]  <= '0;
+      end else begin
+        if (queue_read != queue_write) begin
+          queue_count_q[s] <= queue_write ? queue_count_q[s] + 1'b1 : queue_count_q[s] - 1'b1;
+        end
+        if (queue_read) begin
+          queue_read_q[s] <= queue_read_q[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Age matrix in the order the heads fell due. A slot that falls due goes
+  // behind every slot that stays due, and slots falling due together go in
+  // stream order. Bits towards slots that are not due are refreshed when
+  // those fall due.
+  assign falling = due_next & (entering | ~due_q);
+  assign staying = due_next & ~falling;
+
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_age
+    logic [NUM_STREAMS-1:0] higher;
+
+    assign higher = ~((NUM_STREAMS'(1) << (s + 1)) - NUM_STREAMS'(1));
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         older_q[s] <= '0;
-      end else if (ft_out_header_valid) begin
-        if (arrival) begin
-          older_q[s] <= arrival_before;
+      end else if (falling != '0) begin
+        if (falling[s]) begin
+          older_q[s] <= ~staying & (~falling | higher);
         end else begin
-          older_q[s][SCAN_W'(arrival_stream)] <= !arrival_before[s];
+          older_q[s] <= (older_q[s] & ~falling) | (falling & {NUM_STREAMS{staying[s]}});
         end
       end
     end
@@ -253,11 +398,11 @@ module fmg_out_buf
 
   assign header_win = eligible != '0;
 
-  // Stale headers are found by a scan of one slot a cycle. A record dropped
+  // Stale heads are found by a scan of one slot a cycle. A record dropped
   // as stale in the same cycle owns the counter, so the scan waits a round.
-  assign scan_drop = pending_q[scan_q]
-      && (header_q[scan_q].header.epoch != sched_all_epoch[STREAM_W'(scan_q)])
-      && !(record_header && record_stale);
+  assign scan_stale = pending_q[scan_q]
+      && (header_q[scan_q].header.epoch != sched_all_epoch[STREAM_W'(scan_q)]);
+  assign scan_drop = scan_stale && !(record_header && record_stale) && !header_load;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -310,7 +455,13 @@ module fmg_out_buf
   assign data_last_accepted = m_axis_tvalid && m_axis_tready && (m_axis_tuser != REC_FRAME)
       && m_axis_tlast;
 
-  assign out_win_header_sent = '{valid: frame_accepted, stream: m_axis_tid, epoch: out_epoch_q};
+  assign out_frame_header = m_axis_tdata;
+  assign out_win_header_sent = '{
+          valid: frame_accepted,
+          stream: m_axis_tid,
+          epoch: out_epoch_q,
+          frame: out_frame_header.frame_count
+      };
 
   // Record counts per stream
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_records
@@ -326,6 +477,25 @@ module fmg_out_buf
     end
   end
 
+  // A FRAME lost to a full queue waits a cycle when a record drop takes the
+  // DROPPED entry. Record headers are 101 beats apart and FRAME headers two
+  // cycles, so the held event never meets another.
+  assign record_drop = record_header && !record_stale && record_full;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dropped_held_q <= 1'b0;
+    end else begin
+      dropped_held_q <= arrival_overflow && record_drop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arrival_overflow) begin
+      dropped_stream_q <= ft_out_header.stream;
+    end
+  end
+
   // Counters
   always_comb begin
     out_regs_count = '0;
@@ -334,10 +504,13 @@ module fmg_out_buf
     end else if (scan_drop) begin
       out_regs_count[CNT_STALE] = '{valid: 1'b1, stream: STREAM_W'(scan_q)};
     end
-    out_regs_count[CNT_DROPPED] = '{
-        valid: record_header && !record_stale && record_full,
-        stream: chan_out_beat.stream
-    };
+    if (record_drop) begin
+      out_regs_count[CNT_DROPPED] = '{valid: 1'b1, stream: chan_out_beat.stream};
+    end else if (dropped_held_q) begin
+      out_regs_count[CNT_DROPPED] = '{valid: 1'b1, stream: dropped_stream_q};
+    end else if (arrival_overflow) begin
+      out_regs_count[CNT_DROPPED] = '{valid: 1'b1, stream: ft_out_header.stream};
+    end
     out_regs_count[CNT_FRAMES] = '{valid: frame_accepted, stream: m_axis_tid};
     out_regs_count[CNT_SYMBOLS] = '{valid: data_last_accepted, stream: m_axis_tid};
     out_regs_count[CNT_STALLED] = '{
@@ -346,7 +519,15 @@ module fmg_out_buf
     };
   end
 
-  assign out_regs_busy = accepting_q || (fifo_count_q != '0) || fifo_read_pending_q
-      || (prefetch_count_q != '0) || m_axis_tvalid || (pending_q != '0);
+  // Busy while a record, a head, a queued header, a refill or a held event
+  // is left
+  always_comb begin
+    out_regs_busy = accepting_q || (fifo_count_q != '0) || fifo_read_pending_q
+        || (prefetch_count_q != '0) || m_axis_tvalid || (pending_q != '0) || refill_q
+        || dropped_held_q;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      out_regs_busy = out_regs_busy || (queue_count_q[s] != '0);
+    end
+  end
 
 endmodule

@@ -2,31 +2,53 @@
 module fmg_out_buf_checker
   import fmg_pkg::*;
 #(
-    parameter int unsigned NUM_STREAMS  = 32,
-    parameter int unsigned FIFO_DEPTH   = 512,
-    parameter int unsigned FIFO_COUNT_W = 10,
-    parameter int unsigned RECORDS_W    = 3
+    parameter int unsigned NUM_STREAMS     = 32,
+    parameter int unsigned FIFO_DEPTH      = 512,
+    parameter int unsigned FIFO_COUNT_W    = 10,
+    parameter int unsigned RECORDS_W       = 3,
+    parameter int unsigned SCAN_W          = 5,
+    parameter int unsigned QUEUE_W         = 2,
+    parameter int unsigned QUEUE_LIMIT     = 3,
+    parameter int unsigned QUEUE_ADDRESS_W = 7
 ) (
-    input logic                                          clk,
-    input logic                                          rst_n,
-    input logic          [   NUM_SLOTS-1:0][EPOCH_W-1:0] sched_all_epoch,
-    input logic                                          ft_out_header_valid,
-    input header_entry_t                                 ft_out_header,
-    input logic                                          m_axis_tvalid,
-    input logic                                          m_axis_tready,
-    input logic          [  OUT_DATA_W-1:0]              m_axis_tdata,
-    input logic          [    STREAM_W-1:0]              m_axis_tid,
-    input record_e                                       m_axis_tuser,
-    input logic                                          m_axis_tlast,
-    input logic                                          fifo_write,
-    input logic                                          fifo_read,
-    input logic          [FIFO_COUNT_W-1:0]              fifo_count_q,
-    input logic          [             1:0]              prefetch_count_q,
-    input logic          [ NUM_STREAMS-1:0]              pending_q,
-    input logic          [ NUM_STREAMS-1:0]              winner,
-    input logic          [ NUM_STREAMS-1:0]              record_added,
-    input logic          [   RECORDS_W-1:0]              records_q          [NUM_STREAMS]
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic          [        CYCLE_W-1:0] sched_all_cycle,
+    input logic                                ft_out_header_valid,
+    input header_entry_t                       ft_out_header,
+    input logic                                m_axis_tvalid,
+    input logic                                m_axis_tready,
+    input logic          [     OUT_DATA_W-1:0] m_axis_tdata,
+    input logic          [       STREAM_W-1:0] m_axis_tid,
+    input record_e                             m_axis_tuser,
+    input logic                                m_axis_tlast,
+    input logic                                fifo_write,
+    input logic                                fifo_read,
+    input logic          [   FIFO_COUNT_W-1:0] fifo_count_q,
+    input logic          [                1:0] prefetch_count_q,
+    input logic          [    NUM_STREAMS-1:0] winner,
+    input logic          [    NUM_STREAMS-1:0] record_added,
+    input logic          [      RECORDS_W-1:0] records_q          [NUM_STREAMS],
+    input header_entry_t                       header_q           [NUM_STREAMS],
+    input header_entry_t                       winner_header,
+    input logic                                header_load,
+    input logic                                scan_drop,
+    input logic          [         SCAN_W-1:0] scan_q,
+    input logic                                leave_refill,
+    input logic          [         SCAN_W-1:0] leave_stream,
+    input logic          [        QUEUE_W-1:0] queue_count_q      [NUM_STREAMS],
+    input logic                                arrival_queued,
+    input logic                                arrival_overflow,
+    input logic          [QUEUE_ADDRESS_W-1:0] queue_read_address,
+    input logic          [QUEUE_ADDRESS_W-1:0] queue_write_address,
+    input logic                                record_drop,
+    input logic                                dropped_held_q,
+    input logic          [        CYCLE_W-1:0] out_release_q
 );
+
+  // FRAMEs of a stream that wait at once, the head and the queue
+  localparam int unsigned WAITING = QUEUE_LIMIT + 1;
+  localparam int unsigned WAITING_W = $clog2(WAITING + 1);
 
   logic                in_record_q;
   logic [STREAM_W-1:0] record_tid_q;
@@ -101,12 +123,44 @@ module fmg_out_buf_checker
   assert property (@(posedge clk) disable iff (!rst_n) prefetch_count_q <= 2'd2)
   else $error("out_buf: prefetch buffer overflow");
 
-  // Header slots
-  a_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n) ft_out_header_valid |->
-      !pending_q[ft_out_header.stream]
-      || sched_all_epoch[ft_out_header.stream] != ft_out_header.header.epoch)
-  else $error("out_buf: header arrived over a live header of its stream");
+  // FRAME queues
+  a_header_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) ft_out_header_valid |=> !ft_out_header_valid)
+  else $error("out_buf: FRAME headers in consecutive cycles");
+
+  a_one_head_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n) !(header_load && scan_drop))
+  else $error("out_buf: a head loaded and another dropped in one cycle");
+
+  a_queue_read_write_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arrival_queued && leave_refill |-> queue_read_address != queue_write_address)
+  else $error("out_buf: queue RAM read and write of one word in one cycle");
+
+  a_dropped_held_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dropped_held_q |-> !record_drop && !arrival_overflow)
+  else $error("out_buf: held DROPPED event met another");
+
+  // A FRAME is never shown ahead of its release cycle
+  logic               shown_held_q;
+  logic [CYCLE_W-1:0] release_ahead;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shown_held_q <= 1'b0;
+    end else begin
+      shown_held_q <= m_axis_tvalid && !m_axis_tready;
+    end
+  end
+
+  assign release_ahead = out_release_q - sched_all_cycle;
+
+  a_frame_not_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !shown_held_q && m_axis_tuser == REC_FRAME |->
+      release_ahead == '0 || release_ahead > CYCLE_W'(DECISION_LATENCY))
+  else $error("out_buf: FRAME shown before its release cycle");
 
   a_header_stream_known :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -124,17 +178,107 @@ module fmg_out_buf_checker
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(winner))
   else $error("out_buf: two headers won the same beat");
 
+  // Per stream, a model of the FRAMEs that wait, in arrival order. A head
+  // that leaves must be the oldest, a FRAME lost to a full queue the newest,
+  // and no SYMBOL record leaves while its frame's FRAME still waits.
+  symbol_header_t symbol_header;
+  logic           symbol_accepted;
+
+  assign symbol_header   = m_axis_tdata;
+  assign symbol_accepted = m_axis_tvalid && m_axis_tready && m_axis_tuser == REC_SYMBOL;
+
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
+    frame_header_t                 waiting_q       [WAITING];
+    logic          [WAITING_W-1:0] waiting_count_q;
+    logic                          arrive;
+    logic                          depart;
+    logic                          lost;
+    frame_header_t                 depart_header;
+    logic          [WAITING_W-1:0] kept_count;
+    logic                          symbol_early;
+    logic                          queue_write;
+    logic                          queue_read;
+
+    assign arrive = ft_out_header_valid && ft_out_header.stream == STREAM_W'(s);
+    assign depart = (header_load && winner[s]) || (scan_drop && scan_q == SCAN_W'(s));
+    assign depart_header = header_load && winner[s] ? winner_header.header : header_q[s].header;
+    assign lost = arrive && !depart && waiting_count_q == WAITING_W'(WAITING);
+    assign kept_count = waiting_count_q - WAITING_W'(depart);
+
+    always_comb begin
+      symbol_early = 1'b0;
+      for (int i = 0; i < WAITING; i++) begin
+        if (WAITING_W'(i) < waiting_count_q &&
+            waiting_q[i].frame_count == symbol_header.frame_count) begin
+          symbol_early = 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        waiting_count_q <= '0;
+      end else if (arrive || depart) begin
+        waiting_count_q <= lost ? waiting_count_q : kept_count + WAITING_W'(arrive);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (depart) begin
+        for (int i = 0; i < WAITING - 1; i++) begin
+          waiting_q[i] <= waiting_q[i+1];
+        end
+      end
+      if (lost) begin
+        waiting_q[WAITING-1] <= ft_out_header.header;
+      end else if (arrive) begin
+        waiting_q[kept_count[WAITING_W-2:0]] <= ft_out_header.header;
+      end
+    end
+
+    a_frames_in_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        depart |-> waiting_count_q != '0 && waiting_q[0] == depart_header)
+    else $error("out_buf: FRAME of stream %0d left out of arrival order", s);
+
+    a_newest_lost :
+    assert property (@(posedge clk) disable iff (!rst_n) arrive |-> arrival_overflow == lost)
+    else $error("out_buf: stream %0d FRAME lost with fewer than four waiting", s);
+
+    a_symbol_after_frame :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        symbol_accepted && m_axis_tid == STREAM_W'(s) |-> !symbol_early)
+    else $error("out_buf: SYMBOL record of stream %0d ahead of its FRAME", s);
+
+    // The queue count stays within three and never wraps
+    assign queue_write = arrival_queued && !arrival_overflow && arrive;
+    assign queue_read  = leave_refill && leave_stream == SCAN_W'(s);
+
+    a_queue_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        queue_write && !queue_read |-> queue_count_q[s] < QUEUE_W'(QUEUE_LIMIT))
+    else $error("out_buf: FRAME queue of stream %0d over three", s);
+
+    a_queue_no_underflow :
+    assert property (@(posedge clk) disable iff (!rst_n) queue_read |-> queue_count_q[s] != '0)
+    else $error("out_buf: FRAME queue of stream %0d read while empty", s);
+  end
+
 endmodule
 
 bind fmg_out_buf fmg_out_buf_checker #(
-    .NUM_STREAMS (NUM_STREAMS),
-    .FIFO_DEPTH  (FIFO_DEPTH),
-    .FIFO_COUNT_W(FIFO_COUNT_W),
-    .RECORDS_W   (RECORDS_W)
+    .NUM_STREAMS    (NUM_STREAMS),
+    .FIFO_DEPTH     (FIFO_DEPTH),
+    .FIFO_COUNT_W   (FIFO_COUNT_W),
+    .RECORDS_W      (RECORDS_W),
+    .SCAN_W         (SCAN_W),
+    .QUEUE_W        (QUEUE_W),
+    .QUEUE_LIMIT    (QUEUE_LIMIT),
+    .QUEUE_ADDRESS_W(QUEUE_ADDRESS_W)
 ) u_fmg_out_buf_checker (
     .clk                (clk),
     .rst_n              (rst_n),
-    .sched_all_epoch    (sched_all_epoch),
+    .sched_all_cycle    (sched_all_cycle),
     .ft_out_header_valid(ft_out_header_valid),
     .ft_out_header      (ft_out_header),
     .m_axis_tvalid      (m_axis_tvalid),
@@ -147,8 +291,22 @@ bind fmg_out_buf fmg_out_buf_checker #(
     .fifo_read          (fifo_read),
     .fifo_count_q       (fifo_count_q),
     .prefetch_count_q   (prefetch_count_q),
-    .pending_q          (pending_q),
     .winner             (winner),
     .record_added       (record_added),
-    .records_q          (records_q)
+    .records_q          (records_q),
+    .header_q           (header_q),
+    .winner_header      (winner_header),
+    .header_load        (header_load),
+    .scan_drop          (scan_drop),
+    .scan_q             (scan_q),
+    .leave_refill       (leave_refill),
+    .leave_stream       (leave_stream),
+    .queue_count_q      (queue_count_q),
+    .arrival_queued     (arrival_queued),
+    .arrival_overflow   (arrival_overflow),
+    .queue_read_address (queue_read_address),
+    .queue_write_address(queue_write_address),
+    .record_drop        (record_drop),
+    .dropped_held_q     (dropped_held_q),
+    .out_release_q      (out_release_q)
 );

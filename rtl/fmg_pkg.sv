@@ -399,6 +399,15 @@ package fmg_pkg;
     logic [EPOCH_W-1:0]    epoch;
   } stream_event_t;
 
+  // FRAME header accepted by the sink, with its frame count so that the
+  // window reader releases only that frame's symbol windows
+  typedef struct packed {
+    logic                     valid;
+    logic [STREAM_W-1:0]      stream;
+    logic [EPOCH_W-1:0]       epoch;
+    logic [FRAME_COUNT_W-1:0] frame;
+  } frame_sent_t;
+
   // Last window of a frame read, with its frame tag and the low bits of the
   // sample index from which the stream searches again
   typedef struct packed {

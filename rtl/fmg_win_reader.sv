@@ -2,7 +2,7 @@
 //
 // After a found decision, a stream owns a list of windows: the section-B
 // window, then SYMBOLS symbol windows one symbol apart, with symbol windows
-// held back until the stream's FRAME header has left. Every cycle the ready
+// held back until the frame's FRAME header has left. Every cycle the ready
 // windows of all streams compete, and the one with the least slack before
 // the history overwrites it (the lower stream on a tie) is launched into the
 // window buffer, which reads it, derotates it and feeds it to the FFT.
@@ -17,15 +17,15 @@ module fmg_win_reader
     input logic         [NUM_SLOTS-1:0][EPOCH_W-1:0] sched_all_epoch,
     input write_event_t                              sched_all_written,
 
-    input logic          ft_win_decision_valid,
+    input logic        ft_win_decision_valid,
     // Times, quality and the frame's own indices stay with the decision
     /* verilator lint_off UNUSEDSIGNAL */
-    input decision_t     ft_win_decision,
+    input decision_t   ft_win_decision,
     /* verilator lint_on UNUSEDSIGNAL */
-    input stream_event_t out_win_header_sent,
-    input logic          chan_win_slip_valid,
-    input slip_t         chan_win_slip,
-    input logic          regs_win_build,
+    input frame_sent_t out_win_header_sent,
+    input logic        chan_win_slip_valid,
+    input slip_t       chan_win_slip,
+    input logic        regs_win_build,
 
     output logic                win_ref_read,
     output logic    [BIN_W-1:0] win_ref_address,
@@ -163,8 +163,11 @@ module fmg_win_reader
       WINDOW_GAIN_W'(decision_shortfall);
 
   assign header_stream = out_win_header_sent.stream;
+  // An earlier FRAME of the stream can leave after the next decision, so the
+  // departure must name this frame
   assign header_take   = out_win_header_sent.valid && active_q[header_stream] &&
-      epoch_q[header_stream] == out_win_header_sent.epoch;
+      epoch_q[header_stream] == out_win_header_sent.epoch &&
+      frame_q[header_stream] == out_win_header_sent.frame;
 
   // Readiness and slack of every stream's next window
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_lead

@@ -22,6 +22,9 @@ module tb_fmg_out_buf;
     int                 epoch;
     bit                 exact;
     bit                 expect_drop;
+    bit                 overflowed;
+    bit                 check_shown;
+    logic [CYCLE_W-1:0] expected_shown;
     bit                 seen;
     bit                 lost;
     longint             posted;
@@ -35,6 +38,11 @@ module tb_fmg_out_buf;
     record_beat_t beats[RECORD_BEATS];
   } record_t;
 
+  typedef struct {
+    longint cycle;
+    int     stream;
+  } drop_event_t;
+
   logic                                        clk;
   logic                                        rst_n;
   logic          [   CYCLE_W-1:0]              sched_all_cycle;
@@ -43,7 +51,7 @@ module tb_fmg_out_buf;
   header_entry_t                               ft_out_header;
   logic                                        chan_out_valid;
   record_beat_t                                chan_out_beat;
-  stream_event_t                               out_win_header_sent;
+  frame_sent_t                                 out_win_header_sent;
   logic                                        m_axis_tvalid;
   logic                                        m_axis_tready;
   logic          [OUT_DATA_W-1:0]              m_axis_tdata;
@@ -75,6 +83,8 @@ module tb_fmg_out_buf;
   int                                          last_frame_stream = -1;
   bit                                          order_check = 1'b0;
   bit                                          release_reset = 1'b0;
+  int                                          accept_order            [$];
+  drop_event_t                                 dropped_events          [$];
 
   fmg_out_buf #(
       .NUM_STREAMS(NUM_STREAMS)
@@ -154,6 +164,9 @@ module tb_fmg_out_buf;
     frame.epoch = (epoch < 0) ? int'(sched_all_epoch[stream]) : epoch;
     frame.exact = exact;
     frame.expect_drop = expect_drop;
+    frame.overflowed = 1'b0;
+    frame.check_shown = exact;
+    frame.expected_shown = frame.release_cycle;
     frame.seen = 1'b0;
     frame.lost = 1'b0;
     frame.posted = cycle;
@@ -241,6 +254,31 @@ module tb_fmg_out_buf;
     release_reset = 1'b1;
   endtask
 
+  // Stall the sink behind a FRAME of another stream, so that no head can be
+  // loaded until the sink is released
+  task automatic block_output(int stream);
+    ready_mode = READY_LOW;
+    post_header(stream, 4, 1'b0, 1'b1, 1'b0);
+    repeat (8) @(negedge clk);
+  endtask
+
+  // Order of accepted FRAMEs since the mark, as indices into frames
+  task automatic check_order(int first, int order[$], string what);
+    int got[$];
+    got = accept_order[first:$];
+    check(got.size() == order.size(), $sformatf(
+          "%s: %0d FRAMEs accepted, %0d expected", what, got.size(), order.size()));
+    for (int i = 0; i < order.size() && i < got.size(); i++) begin
+      check(got[i] == order[i], $sformatf(
+            "%s: FRAME %0d accepted was stream %0d, expected stream %0d",
+            what,
+            i,
+            frames[got[i]].stream,
+            frames[order[i]].stream
+            ));
+    end
+  endtask
+
   task automatic wait_idle();
     do @(negedge clk); while (out_regs_busy || chan_out_valid);
     repeat (4) @(negedge clk);
@@ -264,7 +302,11 @@ module tb_fmg_out_buf;
           out_win_header_sent.valid == (m_axis_tvalid && m_axis_tready
                                           && m_axis_tuser == REC_FRAME),
           "header sent event");
-      if (out_regs_count[CNT_DROPPED].valid) dropped_counted++;
+      if (out_regs_count[CNT_DROPPED].valid) begin
+        dropped_counted++;
+        dropped_events.push_back('{cycle: cycle, stream: int'(out_regs_count[CNT_DROPPED].stream)
+                                 });
+      end
       if (out_regs_count[CNT_STALE].valid) stale_counted++;
       if (out_regs_count[CNT_STALLED].valid) stalled_counted++;
       if (out_regs_count[CNT_FRAMES].valid) frames_counted++;
@@ -275,16 +317,21 @@ module tb_fmg_out_buf;
   task automatic note_frame_shown();
     for (int i = 0; i < frames.size(); i++) begin
       if (!frames[i].seen && !frames[i].lost && frames[i].stream == int'(m_axis_tid)
-          && !frames[i].expect_drop) begin
+          && !frames[i].expect_drop && !frames[i].overflowed) begin
         frames[i].shown = sched_all_cycle;
-        check(frames[i].late || cycle_offset(sched_all_cycle, frames[i].release_cycle) >= 0,
-              $sformatf("stream %0d header before its release", frames[i].stream));
-        if (frames[i].exact) begin
-          check(sched_all_cycle == frames[i].release_cycle, $sformatf(
-                "stream %0d header shown %0d cycles after release",
+        check(cycle_offset(sched_all_cycle, frames[i].release_cycle) >= 0, $sformatf(
+              "stream %0d header %0d cycles before its release",
+              frames[i].stream,
+              cycle_offset(
+                  frames[i].release_cycle, sched_all_cycle
+              )
+              ));
+        if (frames[i].check_shown) begin
+          check(sched_all_cycle == frames[i].expected_shown, $sformatf(
+                "stream %0d header shown %0d cycles after its expected cycle",
                 frames[i].stream,
                 cycle_offset(
-                    sched_all_cycle, frames[i].release_cycle
+                    sched_all_cycle, frames[i].expected_shown
                 )
                 ));
         end
@@ -297,15 +344,17 @@ module tb_fmg_out_buf;
   task automatic note_frame_accepted();
     for (int i = 0; i < frames.size(); i++) begin
       if (!frames[i].seen && !frames[i].lost && frames[i].stream == int'(m_axis_tid)
-          && !frames[i].expect_drop) begin
+          && !frames[i].expect_drop && !frames[i].overflowed) begin
         frames[i].seen = 1'b1;
         frames[i].accepted = sched_all_cycle;
         frames_seen++;
+        accept_order.push_back(i);
         check(m_axis_tdata == frames[i].header, "FRAME header contents");
         check(m_axis_tlast, "tlast on a FRAME beat");
         check(
             out_win_header_sent.stream == m_axis_tid
-              && out_win_header_sent.epoch == EPOCH_W'(frames[i].epoch),
+              && out_win_header_sent.epoch == EPOCH_W'(frames[i].epoch)
+              && out_win_header_sent.frame == frames[i].header.frame_count,
             "header sent fields");
         if (!frames[i].late && sched_all_cycle != frames[i].release_cycle) stalled_expected++;
         if (data_beat >= 0) check(current.stream != int'(m_axis_tid), "FRAME inside own record");
@@ -435,6 +484,135 @@ module tb_fmg_out_buf;
       wait_idle();
     end
     ready_mode = READY_HIGH;
+    wait_idle();
+
+    // Two and then three FRAMEs of one stream waiting together, with another
+    // stream's FRAME between them. Each is shown exactly at its release cycle.
+    ready_mode = READY_HIGH;
+    post_header(3, 40, 1'b0, 1'b1, 1'b0);
+    post_header(3, 40, 1'b0, 1'b1, 1'b0);
+    wait_idle();
+    post_header(4, 50, 1'b0, 1'b1, 1'b0);
+    post_header(4, 50, 1'b0, 1'b1, 1'b0);
+    post_header(4, 50, 1'b0, 1'b1, 1'b0);
+    post_header(6, 47, 1'b0, 1'b1, 1'b0);
+    wait_idle();
+
+    // Releases one cycle apart: the second becomes due two cycles after the
+    // first is shown, so one cycle after its own release
+    post_header(7, 40, 1'b0, 1'b1, 1'b0);
+    post_header(7, 39, 1'b0, 1'b0, 1'b0);
+    frames[$].check_shown = 1'b1;
+    frames[$].expected_shown = frames[$-1].release_cycle + CYCLE_W'(2);
+    wait_idle();
+
+    // A late FRAME is not shown before its release cycle, and one whose
+    // release has passed is shown two cycles after it arrived
+    post_header(13, 5, 1'b1, 1'b1, 1'b0);
+    wait_idle();
+    post_header(13, 2, 1'b1, 1'b1, 1'b0);
+    wait_idle();
+    post_header(13, -3, 1'b1, 1'b0, 1'b0);
+    frames[$].check_shown = 1'b1;
+    frames[$].expected_shown = frames[$].release_cycle + CYCLE_W'(5);
+    wait_idle();
+
+    // Stalled sink: the heads leave in the order they became due, then by
+    // stream. The second FRAME of stream 9 reaches its slot only when the
+    // first leaves, long after its release, so it goes behind every FRAME
+    // already due.
+    begin
+      int mark;
+      int order[$];
+      mark = accept_order.size();
+      block_output(0);
+      order.push_back(frames.size() - 1);
+      post_header(9, 30, 1'b0, 1'b0, 1'b0);
+      order.push_back(frames.size() - 1);
+      post_header(9, 30, 1'b0, 1'b0, 1'b0);
+      post_header(11, 28, 1'b0, 1'b0, 1'b0);
+      post_header(2, 26, 1'b0, 1'b0, 1'b0);
+      post_header(1, 30, 1'b0, 1'b0, 1'b0);
+      order.push_back(frames.size() - 2);
+      order.push_back(frames.size() - 3);
+      order.push_back(frames.size() - 1);
+      order.push_back(frames.size() - 4);
+      repeat (60) @(negedge clk);
+      check(accept_order.size() == mark, "FRAME accepted with the sink stalled");
+      ready_mode = READY_HIGH;
+      wait_idle();
+      check_order(mark, order, "stalled sink");
+    end
+
+    // A fifth FRAME of a stream while four wait: the fourth is lost and
+    // counted in DROPPED
+    begin
+      int mark;
+      int order [$];
+      int drops;
+      mark  = accept_order.size();
+      drops = dropped_events.size();
+      block_output(22);
+      order.push_back(frames.size() - 1);
+      for (int k = 0; k < 5; k++) begin
+        post_header(14, 20, 1'b0, 1'b0, 1'b0);
+        if (k != 3) order.push_back(frames.size() - 1);
+      end
+      frames[$-1].overflowed = 1'b1;
+      dropped_expected++;
+      repeat (10) @(negedge clk);
+      check(dropped_events.size() == drops + 1 && dropped_events[$].stream == 14,
+            "lost FRAME not counted in DROPPED");
+      ready_mode = READY_HIGH;
+      wait_idle();
+      check_order(mark, order, "fifth FRAME");
+    end
+
+    // The same with a record dropped at its header in the arrival cycle of
+    // the fifth FRAME. The FRAME's DROPPED event follows one cycle later.
+    begin
+      int mark;
+      int order [$];
+      int drops;
+      mark  = accept_order.size();
+      drops = dropped_events.size();
+      block_output(23);
+      order.push_back(frames.size() - 1);
+      for (int r = 0; r < 5; r++) send_record(24 + r % 4, 1'b0, 1'b1);
+      for (int k = 0; k < 4; k++) begin
+        post_header(15, 20, 1'b0, 1'b0, 1'b0);
+        if (k != 3) order.push_back(frames.size() - 1);
+      end
+      fork
+        send_record(29, 1'b0, 1'b0);
+        post_header(15, 20, 1'b0, 1'b0, 1'b0);
+      join
+      order.push_back(frames.size() - 1);
+      frames[$-1].overflowed = 1'b1;
+      dropped_expected += 2;
+      repeat (10) @(negedge clk);
+      check(dropped_events.size() == drops + 2, "DROPPED events of a record and a FRAME");
+      if (dropped_events.size() == drops + 2) begin
+        check(
+            dropped_events[drops].stream == 29 && dropped_events[drops+1].stream == 15 &&
+                  dropped_events[drops+1].cycle == dropped_events[drops].cycle + 1,
+            "FRAME's DROPPED event not one cycle after the record's");
+      end
+      ready_mode = READY_HIGH;
+      wait_idle();
+      check_order(mark, order, "fifth FRAME with a record drop");
+    end
+
+    // A restart with FRAMEs queued: each is discarded and counted as stale,
+    // and the next FRAME of the new epoch leaves on time
+    post_header(17, 300, 1'b0, 1'b0, 1'b1);
+    post_header(17, 300, 1'b0, 1'b0, 1'b1);
+    post_header(17, 300, 1'b0, 1'b0, 1'b1);
+    repeat (10) @(negedge clk);
+    sched_all_epoch[17] = sched_all_epoch[17] + 1'b1;
+    repeat (200) @(negedge clk);
+    check(!out_regs_busy, "stale FRAMEs still held after the restart");
+    post_header(17, 30, 1'b0, 1'b1, 1'b0);
     wait_idle();
 
     // Reset during a record and with a header pending

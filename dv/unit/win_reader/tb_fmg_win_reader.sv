@@ -15,7 +15,7 @@ module tb_fmg_win_reader;
   write_event_t sched_all_written;
   logic ft_win_decision_valid;
   decision_t ft_win_decision;
-  stream_event_t out_win_header_sent;
+  frame_sent_t out_win_header_sent;
   logic chan_win_slip_valid;
   slip_t chan_win_slip;
   logic regs_win_build;
@@ -402,11 +402,12 @@ module tb_fmg_win_reader;
     ;
   endfunction
 
-  task automatic send_header(int s);
+  task automatic send_header(int s, int frame);
     @(negedge clk);
     out_win_header_sent.valid  = 1'b1;
     out_win_header_sent.stream = STREAM_W'(s);
     out_win_header_sent.epoch  = sched_all_epoch[s];
+    out_win_header_sent.frame  = FRAME_COUNT_W'(frame);
     @(negedge clk);
     out_win_header_sent = '0;
   endtask
@@ -429,6 +430,7 @@ module tb_fmg_win_reader;
     int w1;
     int w2;
     int w3;
+    int fed_before;
     void'($urandom(5));
     rst_n = 1'b1;
     sched_all_epoch = '0;
@@ -479,7 +481,7 @@ module tb_fmg_win_reader;
     while (fed_windows[0] < 1) @(posedge clk);
     send_slip(0, 1'b1, 0, 7);
     expected[0].push_back(window(0, w0 + 321, w0, WIN_SYMBOL, 0, 1200, 7));
-    send_header(0);
+    send_header(0, 7);
     while (fed_windows[0] < 2) @(posedge clk);
     send_slip(0, 1'b0, 0, 7);
     send_slip(0, 1'b0, 0, 7);
@@ -497,14 +499,14 @@ module tb_fmg_win_reader;
     if (fed_windows[1] != 1) begin
       fail("symbol window read before its FRAME header");
     end
-    send_header(1);
+    send_header(1, 2);
 
     // Stream 3: section-B window already overwritten
     w3 = written[3] - 1100;
     post_decision(3, w3, 1, CP_QUARTER, 0, 0);
     expected[3].push_back(window(3, w3 + 320, w3, WIN_SYMBOL, 0, 0, 0));
     search_from_expected[3].push_back(search_from_of(w3 + 320, 64));
-    send_header(3);
+    send_header(3, 0);
 
     // Stream 2: a restart after its section-B window, then a new frame
     w2 = written[2] - 400;
@@ -519,7 +521,7 @@ module tb_fmg_win_reader;
     expected[2].push_back(window(2, w2, w2, WIN_PREAMBLE, 0, -800, 2));
     expected[2].push_back(window(2, w2 + 272, w2, WIN_SYMBOL, 0, -800, 2));
     search_from_expected[2].push_back(search_from_of(w2 + 272, 16));
-    send_header(2);
+    send_header(2, 2);
 
     // Drain
     for (int s = 0; s < STREAMS; s++) begin
@@ -568,7 +570,7 @@ module tb_fmg_win_reader;
     post_decision(0, w0, 1, CP_QUARTER, 300, 10);
     expected[0].push_back(window(0, w0, w0, WIN_PREAMBLE, 0, 300, 10));
     expected[0].push_back(window(0, w0 + 320, w0, WIN_SYMBOL, 0, 300, 10));
-    send_header(0);
+    send_header(0, 10);
     wait_written(0, w0 + 320 + 300);
     while (expected[0].size() != 0) @(posedge clk);
     w0 = written[0] - 350;
@@ -578,7 +580,7 @@ module tb_fmg_win_reader;
     expected[0].push_back(window(0, w0 + 320, w0, WIN_SYMBOL, 0, -700, 11));
     while (expected[0].size() != 1) @(posedge clk);
     send_slip(0, 1'b1, 0, 10);
-    send_header(0);
+    send_header(0, 11);
     while (expected[0].size() != 0) @(posedge clk);
     while (win_regs_busy) @(posedge clk);
     repeat (4) @(posedge clk);
@@ -613,6 +615,28 @@ module tb_fmg_win_reader;
       fail("window overwritten before its launch did not end the frame");
     end
 
+    // The FRAME of an earlier frame leaves after the next decision. It must
+    // not release the new frame's symbol window, which waits for its own
+    // FRAME.
+    w1 = written[1] - 300;
+    post_decision(1, w1, 1, CP_QUARTER, 200, 12);
+    expected[1].push_back(window(1, w1, w1, WIN_PREAMBLE, 0, 200, 12));
+    while (expected[1].size() != 0) @(posedge clk);
+    fed_before = fed_windows[1];
+    w1 = written[1] - 300;
+    post_decision(1, w1, 1, CP_QUARTER, -400, 13);
+    expected[1].push_back(window(1, w1, w1, WIN_PREAMBLE, 0, -400, 13));
+    expected[1].push_back(window(1, w1 + 320, w1, WIN_SYMBOL, 0, -400, 13));
+    search_from_expected[1].push_back(search_from_of(w1 + 320, 64));
+    send_header(1, 12);
+    wait_written(1, w1 + 320 + FFT_N + 200);
+    if (fed_windows[1] != fed_before + 1) begin
+      fail("symbol window released by an earlier frame's FRAME");
+    end
+    send_header(1, 13);
+    while (expected[1].size() != 0) @(posedge clk);
+    while (win_regs_busy) @(posedge clk);
+
     // Reset while a window is being fed, then a decision in the first cycle after it
     w1 = written[1] - 300;
     post_decision(1, w1, 2, CP_QUARTER, 100, 3);
@@ -640,7 +664,7 @@ module tb_fmg_win_reader;
     for (int s = 0; s < STREAMS; s++) begin
       if (search_from_expected[s].size() != 0) fail($sformatf("stream %0d window-done missing", s));
     end
-    if (done_seen[0] != 5 || done_seen[1] != 2 || done_seen[2] != 3 || done_seen[3] != 3) begin
+    if (done_seen[0] != 5 || done_seen[1] != 3 || done_seen[2] != 3 || done_seen[3] != 3) begin
       fail($sformatf(
            "done events %0d %0d %0d %0d", done_seen[0], done_seen[1], done_seen[2], done_seen[3]));
     end
