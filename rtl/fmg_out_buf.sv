@@ -365,7 +365,11 @@ module fmg_out_buf
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_age
     logic [NUM_STREAMS-1:0] higher;
 
-    assign higher = ~((NUM_STREAMS'(1) << (s + 1)) - NUM_STREAMS'(1));
+    always_comb begin
+      for (int t = 0; t < NUM_STREAMS; t++) begin
+        higher[t] = t > s;
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
