@@ -98,7 +98,10 @@ module fmg_out_buf
   logic [NUM_STREAMS-1:0] winner;
   logic header_win;
   logic header_load;
+  // The stream field repeats the slot index
+  /* verilator lint_off UNUSEDSIGNAL */
   header_entry_t winner_header;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [STREAM_W-1:0] winner_stream;
   logic [SCAN_W-1:0] scan_q;
   logic scan_stale;
@@ -127,6 +130,7 @@ module fmg_out_buf
   logic arrival_queued;
   logic arrival_overflow;
   logic arrival_due;
+  logic [CYCLE_W-1:0] due_cycle;
   logic [QUEUE_W-1:0] arrival_offset;
 
   // DROPPED events
@@ -147,10 +151,11 @@ module fmg_out_buf
   logic data_last_accepted;
 
   // A header is due unless its release cycle lies 1 to DUE_WINDOW cycles
-  // ahead of the cycle two ahead of the counter, modulo the stamp width
-  function automatic logic header_due(logic [CYCLE_W-1:0] release_cycle, logic [CYCLE_W-1:0] cycle);
+  // after the due cycle, two ahead of the counter, modulo the stamp width
+  function automatic logic header_due(logic [CYCLE_W-1:0] release_cycle,
+                                      logic [CYCLE_W-1:0] reference);
     logic [CYCLE_W-1:0] ahead;
-    ahead = release_cycle - (cycle + DUE_LEAD);
+    ahead = release_cycle - reference;
     return (ahead == '0) || (ahead > DUE_WINDOW);
   endfunction
 
@@ -287,8 +292,9 @@ module fmg_out_buf
       .write_data   (ft_out_header)
   );
 
-  assign arrival_due = header_due(ft_out_header.release_cycle, sched_all_cycle);
-  assign refill_due  = header_due(queue_read_data.release_cycle, sched_all_cycle);
+  assign due_cycle   = sched_all_cycle + DUE_LEAD;
+  assign arrival_due = header_due(ft_out_header.release_cycle, due_cycle);
+  assign refill_due  = header_due(queue_read_data.release_cycle, due_cycle);
 
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_slot
     logic arrival;
@@ -302,7 +308,9 @@ module fmg_out_buf
     assign leaving = leave_valid && (leave_stream == SCAN_W'(s));
     assign entering[s] = arrival || refill;
 
-    // The due flag of a head that stays is sticky
+    // The due flag of a head that stays is sticky. A head that entered
+    // before it was due counts down through the window a cycle at a time,
+    // so it falls due exactly when its release cycle meets the due cycle.
     always_comb begin
       if (arrival) begin
         due_next[s] = arrival_due;
@@ -310,7 +318,7 @@ module fmg_out_buf
         due_next[s] = refill_due;
       end else begin
         due_next[s] = pending_q[s] && !leaving &&
-            (due_q[s] || header_due(header_q[s].release_cycle, sched_all_cycle));
+            (due_q[s] || header_q[s].release_cycle == due_cycle);
       end
     end
 
@@ -388,17 +396,17 @@ module fmg_out_buf
     assign winner[s] = eligible[s] && ((eligible & ~older_q[s] & ~(NUM_STREAMS'(1) << s)) == '0);
   end
 
-  // The winner is one-hot, so its fields are the OR of the masked slots
+  // The winner is one-hot, so its stream is the OR of the masked indices
   always_comb begin
-    winner_header = '0;
     winner_stream = '0;
     for (int s = 0; s < NUM_STREAMS; s++) begin
       if (winner[s]) begin
-        winner_header = winner_header | header_q[s];
         winner_stream = winner_stream | STREAM_W'(s);
       end
     end
   end
+
+  assign winner_header = header_q[SCAN_W'(winner_stream)];
 
   assign header_win = eligible != '0;
 
