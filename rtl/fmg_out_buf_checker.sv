@@ -128,9 +128,9 @@ module fmg_out_buf_checker
   assert property (@(posedge clk) disable iff (!rst_n) ft_out_header_valid |=> !ft_out_header_valid)
   else $error("out_buf: FRAME headers in consecutive cycles");
 
-  a_one_head_leaves :
+  a_one_queue_read :
   assert property (@(posedge clk) disable iff (!rst_n) !(header_load && scan_drop))
-  else $error("out_buf: a head loaded and another dropped in one cycle");
+  else $error("out_buf: two heads left in one cycle, so two queue reads");
 
   a_queue_read_write_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
