@@ -630,8 +630,9 @@ Unit               Cells before  Cells after
 ``fmg_win_reader`` 50,954        50,894
 ================== ============= ============
 
-The window reader is now 45,998 cells (Area budgets), mostly through the
-smaller octant-table NCO lane (Correlator and CFO).
+The window reader is now 46,527 cells (Area budgets), mostly through the
+smaller octant-table NCO lane (Correlator and CFO). Its 16-bit frame
+compare on the FRAME departure added 529 of them.
 
 Channel estimator, equalizer and output
 ---------------------------------------
@@ -980,7 +981,10 @@ them the same way: yosys ``synth -flatten -noabc`` of the unit alone at the
 default build (32 streams, 16-bit samples), with the RAM macros as black
 boxes (``syn/area.sh``). The budgets are in ``syn/area_budgets.txt``, and the
 target marks every unit over its budget and fails. The figures below were
-measured on this file's RTL by ``make area``. The count is not the
+measured by ``make area``, the output buffer and the window reader on
+this file's RTL by the same ``syn/area.sh`` after their FRAME queue
+change, and the other units before it, with RTL that has not changed
+since. The count is not the
 flow's cell count. It maps every adder and multiplier to plain gates, so a
 multiplier counts about a quarter more than under yosys's Booth mapping,
 which the flow uses, but it is fast, repeatable and the same for every unit.
@@ -994,13 +998,13 @@ Unit                   Cells     Flops    Budget    Before the area work
 ``fmg_correlator``     55,164    3,855    45,000    76,102
 ``fmg_cfo``            15,946    2,144    19,000    18,178
 ``fmg_fine_timing``    349,152   33,152   250,000   1,040,408
-``fmg_win_reader``     45,998    6,575    40,000    50,954
+``fmg_win_reader``     46,527    6,575    40,000    50,954
 ``fmg_fft``            44,963    7,803    45,000    44,963
 ``fmg_chan_est``       105,646   11,708   95,000    141,862
-``fmg_out_buf``        32,790    6,403    34,000    33,014
+``fmg_out_buf``        28,673    6,512    34,000    33,014
 ``fmg_regs``           37,750    5,497    40,000    120,851
 ``fmg_ref_ram``        50        1        100       50
-units together         759,639            750,000   1,598,669
+units together         756,051            750,000   1,598,669
 ====================== ========= ======== ========= =====================
 
 Inside the fine-timing engine the cross-correlation is 168,189 cells

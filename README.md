@@ -11,7 +11,7 @@ follows it with the area work on every large unit: the fine-timing engine's
 near and far scans are one lag-serial cross-correlation, the register
 file's counters live in a RAM, and the correlator, channel estimator,
 metric and NCO lanes share or narrow their arithmetic, every result
-bit-identical. The units together went from 1,598,669 to 759,639 generic
+bit-identical. The units together went from 1,598,669 to 756,051 generic
 cells, and the full design now meets 425 MHz at synthesis (+164.1 ps at
 the slow corner). Of its sign-off, the stated-length target runs pass but
 for one mobile part, the one-stream netlist of the flow leaves reset from X
@@ -116,7 +116,7 @@ are from the separate runs each row names.
 | Line and branch coverage | 90% each | 97.9% lines (695 of 710), 99.1% branches (1,324 of 1,336), 55 of 55 cover points, over the 1- and 8-stream builds, on this tree | `make coverage` |
 | Formal proofs | pass | 22 of 22 proofs and their four concurrent-SVA simulations (bounds in Formal proofs, "Results"), on this tree | `make formal` |
 | Mutants | all killed, at most two waived | 54 killed, 1 waived with its reason, 3 proved equivalent (m40 by `formal/pilot_busy`, m06 by `formal/est_busy`, m53 by `formal/pilot_finish`) and 1 whose line is gone (m11), of 59 rows (deliberate one-line RTL faults applied to copies, `dv/mutants/table.rst`). The kills come from `make mutants` and from runs of the rows added since, m57 and m58 after their new test cases (the estimator test's low-noise frames, the pilot test's drift step). Run alone, m06 and m53 survive their tests | `make mutants`, `MUTANT_JOBS=1 dv/mutants/run.sh m53 m57 m58` |
-| Generic area of the default build | units together under 750,000 cells, each unit under its budget | missed: 759,639 cells for the units together (1,598,669 before the area work). Four units over their budgets, the fine-timing engine at 349,152 against 250,000 (Area by unit) | `make area` |
+| Generic area of the default build | units together under 750,000 cells, each unit under its budget | missed: 756,051 cells for the units together (1,598,669 before the area work). Four units over their budgets, the fine-timing engine at 349,152 against 250,000 (Area by unit) | `make area` |
 | Clock at the ASAP7 slow corner, after synthesis | 425 MHz (2,353 ps), no negative slack | met: the full default build (32 streams, 16 bits) has a worst setup slack of +164.1 ps at the slow corner and no failing endpoint, 952,442 cells, 95,048 flops, 271 RAM macros, 284,628 um2. Worst hold slack at the fast corner -2.0 ps before layout (known issues). The run took 2 hours 4 minutes and 3.1 GB on the loaded machine, on this tree's RTL (commit e13c1f7). The one-stream build also meets it, by +1.8 ps, on a path from the engine's buffer select into the history's macro address (771,866 cells, 75,223 flops, 199 macros, 138,555 um2, hold -2.0 ps before layout, 1 hour 48 minutes, commit e042b71) | `make synth`, `make synth SYN_PARAMS="NUM_STREAMS 1" SYN_VARIANT=base_s1` |
 | Layouts | every unit: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | on this tree's RTL `fmg_sync_reset`, `fmg_regs` at 1 stream, 5 of the FFT's 12 sub-units, `fmg_ft_ref` and `fmg_nco_lane` are signed off, and `fmg_history` at 1 stream missed hold after two attempts (-194.5 ps at its best). `fmg_ref_ram`, `fmg_ingress`, `fmg_cfo` and `fmg_out_buf` were signed off on older commits, and the CFO unit and the output buffer have changed since. The other runs of the list were not reached, and the correlator and the fine-timing engine contain leaves over 40,000 cells with no smaller size (Layout by unit) | `make pnr` |
 | RTL with the ASAP7 macro models | passes | `single_smoke` (1 stream) and `aligned32` (32 streams) pass, after the RAM wrapper lost its read hold in the history and reorder banks | `make gates-macros`, `make gates-macros GATES_STREAMS=32 GATES_TEST=aligned32` |
@@ -234,13 +234,16 @@ output scaling and tag registers (about 100 cells), is not laid out alone.
 as black boxes) and compares them with `syn/area_budgets.txt`. Each unit's
 count beside its budget, and what was done to reach it, is in the design
 notes ("Area budgets" and each unit's section). The units
-together are 759,639 cells against a budget of 750,000. Over their
+together are 756,051 cells against a budget of 750,000, with the output
+buffer (28,673) and the window reader measured again after the FRAME
+queue change by the same `syn/area.sh` and the other units as `make area`
+gave them before it. Over their
 budgets are the fine-timing engine (349,152 against 250,000, with its
 cross-correlation at 168,189 against 120,000, its metric at 97,923
 against 70,000, its snapshot at 70,075 against 30,000 and each NCO lane at
 13,006 against 5,000), the channel estimator
 (105,646 against 95,000), the correlator (55,164 against 45,000) and the
-window reader (45,998 against 40,000), so `make area` fails. The widths of
+window reader (46,527 against 40,000), so `make area` fails. The widths of
 the front units, the back units and the fine-timing metric were audited
 against the specification's bounds, with what was narrowed in the design
 notes. Those of the snapshot, the decision and the register file were
@@ -422,8 +425,8 @@ test: the failing tests stay in the suite.
   metric and NCO lanes, then carry-save trees and squarers): the engine is
   349,152 cells against 250,000 (its cross-correlation 168,189 against
   120,000), the channel estimator 105,646 against 95,000, the correlator
-  55,164 against 45,000 and the window reader 45,998 against 40,000
-  (`make area`), and the units together are 759,639 against 750,000. The
+  55,164 against 45,000 and the window reader 46,527 against 40,000
+  (`make area`), and the units together are 756,051 against 750,000. The
   second attempt, carry-save trees written as full adders with the carry
   as a select and squarers built from their partial products, brought the
   cross-correlation to 117,441 cells and the units together to 708,782,
