@@ -23,6 +23,7 @@ records: read_slang --top fmg_out_buf_formal -G FRAMES=0 -G RECORD_DATA=2 fmg_pk
 frames: read_slang --top fmg_out_buf_formal -G RECORDS=0 -G RECORD_DATA=2 fmg_pkg.sv fmg_ram_1r1w.sv fmg_out_buf.sv fmg_out_buf_formal.sv
 cover: read_slang --top fmg_out_buf_formal -G RECORD_DATA=2 fmg_pkg.sv fmg_ram_1r1w.sv fmg_out_buf.sv fmg_out_buf_formal.sv
 prep -top fmg_out_buf_formal
+memory_map c:*header_q
 
 [files]
 ../../rtl/fmg_pkg.sv
