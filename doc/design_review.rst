@@ -68,8 +68,14 @@ says so, and the README lists it among the known issues.
      - One pending FRAME per stream, released at the next beat boundary
        after its release cycle. Stalled FRAMEs are counted apart.
      - Output buffer unit test (random ``tready``, FRAMEs due in
-       consecutive cycles), the ``out_buf`` proofs, and the top-level
-       ``random_ready`` and ``long_stalls``.
+       consecutive cycles), the top-level ``random_ready`` and
+       ``long_stalls``, and the ``out_buf`` proofs with up to five FRAMEs
+       of a stream: ``stable`` (unbounded), ``records`` (14 cycles),
+       ``frames`` (12 cycles, failing where a fifth FRAME arrives as the
+       head is loaded, because the buffer does not count the loss that the
+       specification asks for) and their Verilator run (failing on the same
+       case). The header spacing they assume is proved on the engine
+       (``ft_stale:spacing``, unbounded).
    * - 6
      - The first-arrival search saw the injected pseudo-path and started the
        window inside section A.
