@@ -484,11 +484,14 @@ module fmg_out_buf_formal
         tracked_ahead == '0 || tracked_ahead > DUE_WINDOW);
 
     // A queued FRAME moved up behind a FRAME of its stream that the sink
-    // held for two cycles or more, and shown right after it
-    logic                promote_ready_q;
-    logic                behind_q;
-    logic [STREAM_W-1:0] behind_stream_q;
-    logic [         1:0] held_q;
+    // held for two cycles or more, and shown right after it. The one behind
+    // must have arrived before the one ahead was loaded, so that it was in
+    // the queue and not taken straight into the slot.
+    logic                 promote_ready_q;
+    logic                 behind_q;
+    logic [ STREAM_W-1:0] behind_stream_q;
+    logic [          1:0] held_q;
+    logic [WAITING_W-1:0] waiting_last_q  [NUM_STREAMS];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -497,7 +500,7 @@ module fmg_out_buf_formal
         promote_ready_q <= 1'b0;
       end else begin
         if (frame_shown) begin
-          behind_q <= waiting_q[m_axis_tid] >= WAITING_W'(2);
+          behind_q <= waiting_last_q[m_axis_tid] >= WAITING_W'(2);
           held_q   <= '0;
         end else if (hold_q && held_q != 2'd2) begin
           held_q <= held_q + 1'b1;
@@ -508,6 +511,7 @@ module fmg_out_buf_formal
 
     always_ff @(posedge clk) begin
       behind_stream_q <= m_axis_tid;
+      waiting_last_q  <= waiting_q;
     end
 
     c_promotion_in_stall :
