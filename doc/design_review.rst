@@ -71,7 +71,7 @@ says so, and the README lists it among the known issues.
        consecutive cycles), the top-level ``random_ready`` and
        ``long_stalls``, and the ``out_buf`` proofs with up to five FRAMEs
        of a stream: ``stable`` (unbounded), ``records`` (14 cycles),
-       ``frames`` (12 cycles, failing where a fifth FRAME arrives as the
+       ``frames`` (14 cycles, failing where a fifth FRAME arrives as the
        head is loaded, because the buffer does not count the loss that the
        specification asks for) and their Verilator run (failing on the same
        case). The header spacing they assume is proved on the engine
