@@ -804,8 +804,9 @@ release cycle is counted in ``STALLED``.
 
 A stream can be decided again before its FRAME has left, and its FRAMEs
 then wait in the order of their decisions, which is also their release
-order. Up to four FRAMEs of a stream wait at once, where a FRAME waits
-until it is first shown on ``m_axis``. While ``tready`` stays high no more
+order. Up to four FRAMEs of a stream wait at once. A FRAME stops waiting
+in the cycle before it is first shown on ``m_axis``, or in the cycle in
+which it is discarded as stale. While ``tready`` stays high no more
 than three ever wait together. Two found decisions of a stream lie at
 least ``273 + CP + S`` samples and a job apart (a plateau, WAIT_B and the
 job), and a frame's sample ``e`` comes before the sample that posts its
