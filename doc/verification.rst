@@ -61,6 +61,16 @@ top-level testbench's README ("Tests"), with the checks that every run
 makes. They run from ``dv/tb/tests.txt`` on the 1, 8 and 32-stream builds
 and the 12-bit build.
 
+The ``queue_*`` tests aim at a stream that is decided again while its FRAME
+waits. Their preamble-only frames start 2 to 20 samples after the previous
+frame's search sample, so each decision comes before the previous FRAME's
+release, and with ``tready`` high every FRAME must still leave on its own
+release cycle. Under a stall over every release no FRAME may be lost, each
+frame's SYMBOL records must follow its own FRAME and STALLED must match the
+records. A frame decided while four FRAMEs of its stream wait must replace
+the newest of them, which DROPPED and the later ``frame`` fields count. The
+scoreboard checks the order of held FRAMEs in every test.
+
 Coverage
 --------
 

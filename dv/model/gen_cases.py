@@ -415,9 +415,88 @@ def replace_cases():
     ]
 
 
+# FRAMEs that wait behind an earlier FRAME of their stream
+
+
+def queued_stream(tid, frames, seed, lead=400):
+    """Preamble-only bursts at 11 Msps and 1/32, each starting 2 to 20 samples after
+    the search sample of the one before, so every decision comes while the previous
+    FRAME still waits for its release.
+    """
+    rng = np.random.default_rng(seed)
+    cp = 8
+    config = StreamConfig(search_half=0, symbols=0)
+    # The search sample lies 60 + CP samples past the end of such a burst at BACKOFF 4
+    gaps = tuple(60 + cp + int(rng.integers(2, 21)) for _ in range(frames - 1)) + (1500,)
+    cfo = float(rng.uniform(-0.45, 0.45))
+    return stream(
+        tid, cp=cp, rate=RATE_10MHZ, frames=frames, config=config, snr_db=30.0, cfo=cfo, seed=seed, lead=lead, gaps=gaps
+    )
+
+
+def stalled_stream(tid, seed):
+    """Two bursts of the FCH and one symbol, 1,600 to 2,600 samples apart."""
+    rng = np.random.default_rng(seed)
+    cp = (32, 16, 8)[tid % 3]
+    length = 4 * (256 + cp)
+    gaps = (int(rng.integers(1600, 2601)) - length, 1500)
+    lead = int(rng.integers(300, 701))
+    cfo = float(rng.uniform(-0.45, 0.45))
+    return stream(
+        tid,
+        cp=cp,
+        rate=RATE_10MHZ,
+        frames=2,
+        config=StreamConfig(symbols=2),
+        snr_db=30.0,
+        cfo=cfo,
+        seed=seed,
+        lead=lead,
+        gaps=gaps,
+    )
+
+
+def held_frame_cases():
+    return [
+        Case(
+            "queue_single",
+            "three preamble-only frames on one stream, each decided while the previous FRAME waits",
+            [queued_stream(0, 3, 91000)],
+            committed=True,
+        ),
+        Case(
+            "queue_eight",
+            "the same on eight streams at once",
+            [queued_stream(tid, 3, 91100 + tid) for tid in range(8)],
+        ),
+        Case(
+            "queue_narrow",
+            "queue_single's stream on the SAMPLE_W = 12 build",
+            [queued_stream(0, 3, 91000)],
+            sample_w=12,
+        ),
+        Case(
+            "queue_stall",
+            "eight streams at 11 Msps with two frames each, for a sink stalled over every release",
+            [stalled_stream(tid, 91200 + tid) for tid in range(8)],
+        ),
+        Case(
+            "queue_drop",
+            "six preamble-only frames about 600 samples apart on one stream, for a FRAME shown and five waiting",
+            [queued_stream(0, 6, 91300)],
+            committed=True,
+        ),
+        Case(
+            "queue_drop_two",
+            "five such frames on stream 0 behind a FRAME of stream 1 that is due first, so five wait",
+            [queued_stream(0, 5, 91400), queued_stream(1, 1, 91401, lead=300)],
+        ),
+    ]
+
+
 def all_cases(part=0):
     cases = small_cases() + large_cases(part) + matrix_cases() + matrix_large_cases(part) + level_rise_cases()
-    cases += replace_cases()
+    cases += replace_cases() + held_frame_cases()
     return {case.name: case for case in cases}
 
 

@@ -19,13 +19,16 @@ module fmg_tb_demapper
   typedef enum int {
     READY_ALWAYS,
     READY_RANDOM,
-    READY_STALLS
+    READY_STALLS,
+    READY_WINDOW
   } ready_mode_e;
 
   ready_mode_e     mode = READY_ALWAYS;
   int unsigned     ready_percent = 100;
   int unsigned     stall_cycles = 0;
   int unsigned     stall_period = 1;
+  longint unsigned stall_from = 0;
+  longint unsigned stall_to = 0;
 
   // Record in progress
   bit              open = 1'b0;
@@ -61,11 +64,19 @@ module fmg_tb_demapper
     stall_period = period;
   endfunction
 
+  // tready low in the cycles from one to the other, the second excluded
+  function automatic void set_window(longint unsigned from, longint unsigned to);
+    mode = READY_WINDOW;
+    stall_from = from;
+    stall_to = to;
+  endfunction
+
   // tready pattern
   always @(posedge clk) begin
     unique case (mode)
       READY_ALWAYS: m_axis_tready <= 1'b1;
       READY_RANDOM: m_axis_tready <= ($urandom_range(99) < ready_percent);
+      READY_WINDOW: m_axis_tready <= cycle + 1 < stall_from || cycle + 1 >= stall_to;
       default: m_axis_tready <= ((cycle + 1) % stall_period) >= stall_cycles;
     endcase
   end
@@ -96,6 +107,7 @@ module fmg_tb_demapper
         record.header = m_axis_tdata;
         record.first_valid = first_valid;
         record.accepted = cycle;
+        record.ended = cycle;
         record.last_ready_low = last_ready_low;
         record.data_base = out_data[tid%NUM_SLOTS].size();
 
@@ -138,7 +150,10 @@ module fmg_tb_demapper
                   error($sformatf(
                         "stream %0d tlast %0d on data beat %0d", tid, m_axis_tlast, open_beats + 1
                         ));
-                if (m_axis_tlast) open <= 1'b0;
+                if (m_axis_tlast) begin
+                  open <= 1'b0;
+                  out_records[tid][out_records[tid].size()-1].ended = cycle;
+                end
               end
             end
             default: error($sformatf("unknown record type %0d", m_axis_tuser));

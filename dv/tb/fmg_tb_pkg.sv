@@ -94,6 +94,7 @@ package fmg_tb_pkg;
     logic [OUT_DATA_W-1:0] header;
     longint unsigned       first_valid;
     longint unsigned       accepted;
+    longint unsigned       ended;
     longint                last_ready_low;
     int unsigned           data_base;
   } out_record_t;

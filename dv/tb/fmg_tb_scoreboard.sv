@@ -9,6 +9,8 @@ module fmg_tb_scoreboard
   localparam real PEAK_MARGIN_MIN = 1.0 / 1024.0;
   localparam real ARRIVAL_MARGIN_MIN = 1.0 / 256.0;
   localparam longint unsigned EXTRA_FRAME_REACH = 150_000;
+  // FRAMEs of one stream that can wait at once
+  localparam int unsigned FRAME_QUEUE_DEPTH = 4;
 
   typedef struct {
     int unsigned     frame;
@@ -83,6 +85,9 @@ module fmg_tb_scoreboard
   // count may run ahead of the FRAME records by one for each
   longint unsigned header_drops                [NUM_SLOTS] [$];
 
+  // Release cycle of every FRAME record whose latency was checked, by record
+  longint unsigned frame_due                   [NUM_SLOTS] [int unsigned];
+
   // Results
   int unsigned     frames_matched = 0;
   int unsigned     frames_optional_missed = 0;
@@ -95,6 +100,9 @@ module fmg_tb_scoreboard
   int unsigned     symbols_ambiguous = 0;
   int unsigned     lows_ambiguous = 0;
   int unsigned     symbols_missing             [NUM_SLOTS];
+  int unsigned     frames_replaced             [NUM_SLOTS];
+  int unsigned     frames_held_over = 0;
+  int unsigned     order_pairs_checked = 0;
   int unsigned     latency_checked = 0;
   int unsigned     start_error_max = 0;
   int unsigned     cfo_error_max = 0;
@@ -108,6 +116,7 @@ module fmg_tb_scoreboard
     foreach (carrier_rms_stream[s]) carrier_rms_stream[s] = 0.0;
     foreach (carrier_peak_stream[s]) carrier_peak_stream[s] = 0.0;
     foreach (symbols_missing[s]) symbols_missing[s] = 0;
+    foreach (frames_replaced[s]) frames_replaced[s] = 0;
     foreach (check_own_latency[s]) check_own_latency[s] = 1'b1;
     foreach (busy_until[s]) busy_until[s] = -1;
   end
@@ -236,7 +245,8 @@ module fmg_tb_scoreboard
         // whole line when the input ends before the last conversion.
         if (code == 9) alternate = stamp;
         delta = frac;
-        if (code == 10) void'($sscanf(line, "SYMBOL %*d %*d %*h %*d %*e %*e %*e %*d %*d %*h %e", delta));
+        if (code == 10)
+          void'($sscanf(line, "SYMBOL %*d %*d %*h %*d %*e %*e %*e %*d %*d %*h %e", delta));
         if (code < 9 || tid >= NUM_SLOTS || exp_frames[tid].size() == 0 ||
             exp_frames[tid][$].frame != frame) begin
           error($sformatf("bad SYMBOL line in %s: %s", path, line));
@@ -502,7 +512,8 @@ module fmg_tb_scoreboard
 
   // FRAME header against the model, and its latency
   function automatic void check_frame_header(int unsigned stream, int unsigned got, exp_frame_t f,
-                                             bit optional, string tag);
+                                             bit optional, int unsigned count_lead,
+                                             int unsigned count_slack, string tag);
     out_record_t record = out_records[stream][got];
     frame_header_t header = frame_of(record);
     longint position = position_of_time(stream, header.start_time);
@@ -510,6 +521,8 @@ module fmg_tb_scoreboard
     longint unsigned cfo_error = abs_diff(header.cfo, f.cfo);
     quality_t model_quality = quality_t'(f.quality);
     longint unsigned release_cycle = 0;
+    int unsigned count_low;
+    int unsigned count_high;
 
     frames_matched++;
     if (frame_cut(stream, f)) begin
@@ -547,23 +560,17 @@ module fmg_tb_scoreboard
     if (position == model_position && abs_diff(header.quality.metric, model_quality.metric) > 1)
       error($sformatf(
             "%s: metric %0d, model %0d", tag, int'(header.quality.metric), model_quality.metric));
-    if (header.frame_count < FRAME_COUNT_W'(frames_before(
-            stream, got
-        )) || header.frame_count > FRAME_COUNT_W'(frames_before(
-            stream, got
-        ) + header_drops_before(
-            stream, record.first_valid
-        )))
+    // Replaced frames still count, so the count runs ahead of the FRAME records
+    count_low  = frames_before(stream, got) + count_lead;
+    count_high = count_low + count_slack + header_drops_before(stream, record.first_valid);
+    if (header.frame_count < FRAME_COUNT_W'(count_low) ||
+        header.frame_count > FRAME_COUNT_W'(count_high))
       error($sformatf(
-            "%s: frame count %0d, expected %0d (plus up to %0d dropped headers)",
+            "%s: frame count %0d, expected %0d to %0d",
             tag,
             int'(header.frame_count),
-            frames_before(
-                stream, got
-            ),
-            header_drops_before(
-                stream, record.first_valid
-            )
+            count_low,
+            count_high
             ));
     if (header.reserved != '0) error($sformatf("%s: reserved bits %h", tag, int'(header.reserved)));
 
@@ -597,6 +604,7 @@ module fmg_tb_scoreboard
         end
       end
     end
+    if (release_cycle != 0) frame_due[stream][got] = release_cycle;
     if (release_cycle != 0 && late_expected) begin
       // A late decision leaves as soon as it is ready, after its release cycle
       if (!header.quality.late || record.first_valid <= release_cycle)
@@ -751,10 +759,63 @@ module fmg_tb_scoreboard
     end
   endfunction
 
+  // Arrival cycle of a model frame's last section-B sample, or 0 when it is not known
+  function automatic longint unsigned section_b_end_cycle(int unsigned stream, exp_frame_t f);
+    longint position = position_of_time(stream, f.start_time);
+    longint last_b = position + 511 + 2 * longint'(f.cp);
+    if (position < 0 || f.cp == 0 || last_b >= longint'(sent_cycle[stream].size())) return 0;
+    return sent_cycle[stream][last_b];
+  endfunction
+
+  // A frame decided while four FRAMEs of its stream wait replaces the newest of them,
+  // and a FRAME waits until it is first shown. So frame n is lost when the third
+  // newest FRAME kept before it has not been shown by the decision of frame n + 1,
+  // which comes after that frame's last section-B sample and is ready by its release.
+  // Returns 0 when kept, 1 when replaced and 2 when either.
+  function automatic int unsigned replaced_by_next(int unsigned stream, int unsigned n,
+                                                   int unsigned kept[$], int unsigned symbols,
+                                                   longint unsigned drain);
+    exp_frame_t next;
+    longint unsigned decided;
+    longint unsigned oldest;
+
+    if (late_expected || kept.size() < FRAME_QUEUE_DEPTH - 1 || n + 1 >= exp_frames[stream].size())
+      return 0;
+    next = exp_frames[stream][n+1];
+    decided = section_b_end_cycle(stream, next);
+    oldest = out_records[stream][kept[kept.size()-(FRAME_QUEUE_DEPTH-1)]].first_valid;
+    if (decided != 0 && oldest < decided) return 0;
+    if (decided == 0 || frame_optional(stream, next, symbols, drain)) return 2;
+    return oldest >= decided + DECISION_LATENCY ? 1 : 2;
+  endfunction
+
+  // Windows wait for their own FRAME, and a newer decision drops those not started.
+  // Returns 1 when the FRAME left after the next frame began, so that any of its
+  // SYMBOL records may be missing, and 2 when it was first shown after the next
+  // decision was ready, so that the frame can send none.
+  function automatic int unsigned held_past_next(int unsigned stream, int unsigned n,
+                                                 int unsigned got, int unsigned symbols,
+                                                 longint unsigned drain);
+    exp_frame_t next;
+    longint position;
+    longint unsigned decided;
+
+    if (n + 1 >= exp_frames[stream].size()) return 0;
+    next = exp_frames[stream][n+1];
+    position = position_of_time(stream, next.start_time);
+    if (position < 0 || out_records[stream][got].accepted < sent_cycle[stream][position]) return 0;
+    decided = section_b_end_cycle(stream, next);
+    if (late_expected || decided == 0 || frame_optional(stream, next, symbols, drain)) return 1;
+    return out_records[stream][got].first_valid >= decided + DECISION_LATENCY ? 2 : 1;
+  endfunction
+
   // Every record of a stream against the model, in order
   function automatic void check_stream(int unsigned stream, int unsigned symbols,
                                        longint unsigned drain);
     int unsigned got = 0;
+    int unsigned kept[$];
+    int unsigned count_lead = 0;
+    int unsigned count_slack = 0;
 
     foreach (exp_frames[stream][n]) begin
       automatic exp_frame_t f = exp_frames[stream][n];
@@ -762,6 +823,8 @@ module fmg_tb_scoreboard
       automatic longint model_position = position_of_time(stream, f.start_time);
       automatic string tag = $sformatf("stream %0d frame %0d", stream, f.frame);
       automatic bit matched = 1'b0;
+      automatic int unsigned replaced = replaced_by_next(stream, n, kept, symbols, drain);
+      automatic int unsigned held;
 
       // Records that belong to no expected frame come first
       while (got < out_records[stream].size() && !matched) begin
@@ -792,9 +855,23 @@ module fmg_tb_scoreboard
       optional = frame_optional(stream, f, symbols, drain) ||
           (!strict_after_restart && model_position < busy_until[stream]);
 
+      if (replaced == 1) begin
+        frames_replaced[stream]++;
+        count_lead++;
+        if (matched)
+          error($sformatf(
+                "%s: FRAME sent, but frame %0d was decided while %0d FRAMEs of the stream waited",
+                tag,
+                f.frame + 1,
+                FRAME_QUEUE_DEPTH
+                ));
+        else $display("INFO: %s replaced in the FRAME queue by frame %0d", tag, f.frame + 1);
+      end
       if (matched) begin
-        check_frame_header(stream, got, f, optional, tag);
-        check_symbols(stream, got, f, optional, tag);
+        held = held_past_next(stream, n, got, symbols, drain);
+        if (held != 0) frames_held_over++;
+        check_frame_header(stream, got, f, optional, count_lead, count_slack, tag);
+        check_symbols(stream, got, f, optional || held != 0, tag);
         for (int unsigned j = 0; j < f.num_symbols; j++) begin
           automatic bit seen = 1'b0;
           for (int unsigned i = got + 1; i < out_records[stream].size(); i++) begin
@@ -804,16 +881,25 @@ module fmg_tb_scoreboard
             ).symbol == exp_symbols[stream][f.first_symbol+j].symbol;
           end
           // A replaced frame may send any number of its windows that had not started
-          if (!seen && !optional && exp_symbols[stream][f.first_symbol+j].ambiguous != 2)
+          if (!seen && !optional && held == 0 && exp_symbols[stream][f.first_symbol+j].ambiguous != 2)
             symbols_missing[stream]++;
         end
+        kept.push_back(got);
         got++;
+        if (held == 2 && got < out_records[stream].size() &&
+            out_records[stream][got].kind == REC_SYMBOL)
+          error($sformatf(
+                "%s: SYMBOL record sent, but its FRAME was first shown after frame %0d was decided",
+                tag,
+                f.frame + 1
+                ));
         while (got < out_records[stream].size() && out_records[stream][got].kind != REC_FRAME) begin
           got++;
         end
-      end else if (optional) begin
+      end else if (replaced == 2 || (optional && replaced == 0)) begin
         frames_optional_missed++;
-      end else begin
+        if (replaced == 2) count_slack++;
+      end else if (replaced == 0) begin
         error($sformatf("%s at sample %0d missing", tag, model_position));
       end
     end
@@ -826,6 +912,89 @@ module fmg_tb_scoreboard
         got++;
       end
     end
+  endfunction
+
+  // Cycles in which a FRAME became due: its release cycle, or two cycles after the
+  // FRAME of its stream ahead of it was first shown when it reached the front after
+  // its release. Whether a FRAME shown in the release cycle itself is ahead is open.
+  function automatic longint unsigned due_low(int unsigned stream, int unsigned record);
+    longint unsigned shown = previous_frame_shown(stream, record);
+    return shown != 0 && shown > frame_due[stream][record] ? shown + 2 : frame_due[stream][record];
+  endfunction
+
+  function automatic longint unsigned due_high(int unsigned stream, int unsigned record);
+    longint unsigned shown = previous_frame_shown(stream, record);
+    return shown != 0 && shown >= frame_due[stream][record] ? shown + 2 : frame_due[stream][record];
+  endfunction
+
+  // First cycle the stream's previous FRAME was shown, or 0 when there is none
+  function automatic longint unsigned previous_frame_shown(int unsigned stream,
+                                                           int unsigned record);
+    for (int i = int'(record) - 1; i >= 0; i--)
+    if (out_records[stream][i].kind == REC_FRAME) return out_records[stream][i].first_valid;
+    return 0;
+  endfunction
+
+  function automatic bit undisturbed(int unsigned stream);
+    return disturbances[stream].size() == 0 && header_drops[stream].size() == 0;
+  endfunction
+
+  // No FRAME is shown before it is due, and among the due FRAMEs the one that became
+  // due first is shown first. A FRAME is passed over while an earlier record of its
+  // stream has not left, so a FRAME shown ahead of one that became due earlier is an
+  // error only when that one could go. We allow two cycles for the choice. Late
+  // FRAMEs and streams that were restarted or reset are left out.
+  function automatic void check_frame_order();
+    for (int unsigned p = 0; p < NUM_SLOTS; p++) begin
+      if (!undisturbed(p)) continue;
+      foreach (frame_due[p][i]) begin
+        automatic longint unsigned shown = out_records[p][i].first_valid;
+        automatic longint unsigned due = due_high(p, i);
+        automatic longint unsigned free_from = i > 0 ? out_records[p][i-1].ended + 1 : 0;
+        if (frame_of(out_records[p][i]).quality.late) continue;
+        if (shown < due_low(p, i))
+          error(
+              $sformatf(
+              "stream %0d FRAME shown in cycle %0d, due no sooner than %0d", p, shown, due_low(p, i)
+              ));
+        if (free_from < due) free_from = due;
+        for (int unsigned q = 0; q < NUM_SLOTS; q++) begin
+          if (q == p || !undisturbed(q)) continue;
+          foreach (frame_due[q][j]) begin
+            automatic longint unsigned other = out_records[q][j].first_valid;
+            if (frame_of(out_records[q][j]).quality.late || other >= shown) continue;
+            order_pairs_checked++;
+            if (due + 2 < due_low(q, j) && free_from + 2 < other)
+              error($sformatf(
+                    "stream %0d FRAME due in cycle %0d shown in %0d, after a FRAME of stream %0d due in %0d shown in %0d",
+                    p,
+                    due,
+                    shown,
+                    q,
+                    due_low(
+                        q, j
+                    ),
+                    other
+                    ));
+          end
+        end
+      end
+    end
+  endfunction
+
+  // FRAME records of a stream that left after their release cycle, or -1 when a FRAME
+  // record has no known release
+  function automatic int stalled_frames(int unsigned stream);
+    int count = 0;
+    foreach (out_records[stream][i]) begin
+      if (out_records[stream][i].kind != REC_FRAME) continue;
+      if (!frame_due[stream].exists(i)) return -1;
+      if (!frame_of(
+              out_records[stream][i]
+          ).quality.late && out_records[stream][i].accepted > frame_due[stream][i])
+        count++;
+    end
+    return count;
   endfunction
 
 endmodule

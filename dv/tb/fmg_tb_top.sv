@@ -137,6 +137,8 @@ module fmg_tb_top
   bit                            in_reset = 1'b1;
   bit                            ready_always = 1'b1;
   bit                            disturbed = 1'b0;
+  longint unsigned               stall_from = 0;
+  longint unsigned               stall_to = 0;
 
   // Case settings
   longint unsigned               cfg_value                  [string];
@@ -907,6 +909,9 @@ module fmg_tb_top
     logic [31:0] value;
     logic [31:0] counters[NUM_COUNTERS];
     int unsigned required_frames = 0;
+    int unsigned replaced_frames = 0;
+    int unsigned model_symbols = 0;
+    int unsigned replaced_expected = 0;
     longint unsigned quiet_from = cycle;
 
     while (cycle < quiet_from + DRAIN_CYCLES) @(posedge clk);
@@ -1032,9 +1037,16 @@ module fmg_tb_top
       if (counters[CNT_OVERFLOW] != 0) u_scoreboard.check_own_latency[s] = 1'b0;
 
       if (stream_used[s]) begin
-        u_scoreboard.check_stream(s, 32'(setting("placement", s, PLACEMENT_RESET) >> 16) & 8'hFF,
-                                  DRAIN_CYCLES);
+        automatic
+        int unsigned
+        symbols = 32'(setting(
+            "placement", s, PLACEMENT_RESET
+        ) >> 16) & 8'hFF;
+        u_scoreboard.check_stream(s, symbols, DRAIN_CYCLES);
         required_frames += u_scoreboard.expected_frames(s);
+        replaced_frames += u_scoreboard.frames_replaced[s];
+        model_symbols += u_scoreboard.exp_symbols[s].size();
+        check_frame_counts(s, symbols, frames_seen, counters);
       end else if (out_records[s].size() != 0) begin
         error($sformatf("stream %0d is disabled and sent %0d records", s, out_records[s].size()));
       end
@@ -1091,8 +1103,98 @@ module fmg_tb_top
           error($sformatf("stream %0d: the model finds frames but the case lists none", s));
       end
     end else if (u_scoreboard.frames_matched == 0) error("no frame was found");
-    else if (u_scoreboard.symbols_compared == 0) error("no SYMBOL record was compared");
+    else if (u_scoreboard.symbols_compared == 0 && model_symbols != 0)
+      error("no SYMBOL record was compared");
+
+    u_scoreboard.check_frame_order();
+    $display(
+        "INFO: FRAME order checked on %0d pairs, %0d FRAMEs held past the next frame, %0d replaced",
+        u_scoreboard.order_pairs_checked, u_scoreboard.frames_held_over, replaced_frames);
+    if ($value$plusargs("replaced=%d", replaced_expected) && replaced_frames != replaced_expected)
+      error($sformatf(
+            "%0d FRAMEs replaced in their queue, the test needs %0d",
+            replaced_frames,
+            replaced_expected
+            ));
   endtask
+
+  // FRAME drops and stalls against the FRAME records of a stream
+  function automatic void check_frame_counts(int unsigned stream, int unsigned symbols,
+                                             int unsigned frames_seen,
+                                             logic [31:0] counters[NUM_COUNTERS]);
+    int stalled;
+    bit settled = 1'b1;
+
+    if (counters[CNT_DROPPED] < u_scoreboard.frames_replaced[stream])
+      error($sformatf(
+            "stream %0d: DROPPED %0d, FRAMEs replaced %0d",
+            stream,
+            counters[CNT_DROPPED],
+            u_scoreboard.frames_replaced[stream]
+            ));
+
+    // Without symbols the buffer can drop only a FRAME, so every frame found either
+    // left or was dropped
+    foreach (u_scoreboard.exp_frames[stream][n])
+    settled &= u_scoreboard.exp_frames[stream][n].settled;
+    if (symbols == 0 && settled && !disturbed &&
+        frames_seen + counters[CNT_DROPPED] != u_scoreboard.expected_frames(
+            stream
+        ))
+      error($sformatf(
+            "stream %0d: FRAME records %0d and DROPPED %0d, the model finds %0d frames",
+            stream,
+            frames_seen,
+            counters[CNT_DROPPED],
+            u_scoreboard.expected_frames(
+                stream
+            )
+            ));
+
+    // A FRAME that is not late and leaves after its release cycle counts as stalled
+    if (stall_to == 0) return;
+    stalled = u_scoreboard.stalled_frames(stream);
+    if (stalled < 0)
+      error($sformatf("stream %0d: a FRAME record has no known release, STALLED not checked", stream
+            ));
+    else if (counters[CNT_STALLED] != stalled)
+      error($sformatf(
+            "stream %0d: STALLED %0d, FRAME records that left after their release %0d",
+            stream,
+            counters[CNT_STALLED],
+            stalled
+            ));
+  endfunction
+
+  // Sink stall over the release cycles of every FRAME of the case, from LEAD
+  // cycles ahead of the first to AFTER cycles past the last
+  function automatic void plan_frame_stall(string window);
+    longint unsigned lead;
+    longint unsigned after;
+    longint unsigned first = '1;
+    longint unsigned last = 0;
+    if ($sscanf(window, "%d/%d", lead, after) != 2) begin
+      error($sformatf("stall_frames=%s is not LEAD/AFTER", window));
+      return;
+    end
+    for (int unsigned s = 0; s < NUM_STREAMS; s++) begin
+      if (!stream_used[s]) continue;
+      foreach (u_scoreboard.exp_frames[s][n]) begin
+        automatic longint unsigned due = u_scoreboard.exp_frames[s][n].release_cycle;
+        if (due < first) first = due;
+        if (due > last) last = due;
+      end
+    end
+    if (last == 0 || first < lead) begin
+      error("no FRAME release to stall the sink over");
+      return;
+    end
+    stall_from = traffic_base + first - lead;
+    stall_to   = traffic_base + last + after;
+    u_demapper.set_window(stall_from, stall_to);
+    ready_always = 1'b0;
+    $display("INFO: tready low from cycle %0d to %0d", stall_from, stall_to - 1);
+  endfunction
 
   // Test sequence
 
@@ -1116,6 +1218,17 @@ module fmg_tb_top
     end
   endtask
 
+  // Every frame of the case must be found, so none may be left open by the model
+  function automatic void require_settled();
+    for (int unsigned s = 0; s < NUM_STREAMS; s++) begin
+      if (!stream_used[s]) continue;
+      foreach (u_scoreboard.exp_frames[s][n])
+      if (!u_scoreboard.exp_frames[s][n].settled)
+        error($sformatf(
+              "stream %0d frame %0d is not settled in the model, so it may be missed", s, n));
+    end
+  endfunction
+
   function automatic bit first_frame_seen_any();
     for (int unsigned s = 0; s < NUM_STREAMS; s++) if (first_frame_seen(s)) return 1'b1;
     return 1'b0;
@@ -1138,6 +1251,7 @@ module fmg_tb_top
     bit record_reset_pending;
     bit config_pending[NUM_SLOTS];
     bit reset_at_edge;
+    string stall_window;
 
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("case=%s", case_path));
@@ -1164,6 +1278,8 @@ module fmg_tb_top
     u_channelizer.start(traffic_base, NUM_STREAMS);
     $display("INFO: %s: %0d beats from cycle %0d", case_path, u_channelizer.beat_cycle.size(),
              traffic_base);
+    if ($value$plusargs("stall_frames=%s", stall_window)) plan_frame_stall(stall_window);
+    if ($test$plusargs("frames_required")) require_settled();
 
     // Events in traffic
     reset_pending = $test$plusargs("reset_mid");

@@ -20,6 +20,7 @@ class StreamSpec:
     lead: int = 400
     gap: int = 600
     gap_jitter: int = 64
+    gaps: tuple = None
     sui: int = 0
     doppler_hz: float = None
     static_taps: tuple = None
@@ -89,7 +90,10 @@ def build_stream(spec, table=None):
         frame = build_frame(table, cp, spec.data_symbols, rng, spec.level)
         if spec.rises_db is not None:
             frame.samples[frame.symbol_starts[0] :] *= 10.0 ** (spec.rises_db[index] / 20.0)
-        gap = spec.gap + (int(rng.integers(0, spec.gap_jitter)) if spec.gap_jitter else 0)
+        if spec.gaps is not None:
+            gap = spec.gaps[index]
+        else:
+            gap = spec.gap + (int(rng.integers(0, spec.gap_jitter)) if spec.gap_jitter else 0)
         segment = np.concatenate([frame.samples, np.zeros(gap, dtype=complex)])
         spread = 0
         multipath = None

@@ -101,3 +101,51 @@ def test_stream_levels_are_spread():
     case = gen_cases.all_cases()["levels"]
     gains = [item.spec.gain for item in case.streams]
     assert 20 * np.log10(max(gains) / min(gains)) >= 24.0
+
+
+def queue_case(tmp_path, name):
+    paths = gen_cases.generate(gen_cases.all_cases()[name], str(tmp_path))
+    records = casefile.read_records(paths["exp"])
+    beats = casefile.read_beats(paths["beats"])
+    settings = casefile.read_cfg(paths["cfg"])
+    truth = [line.split() for line in open(paths["truth"])]
+    return records, beats, settings, truth
+
+
+@pytest.mark.parametrize("name", ["queue_single", "queue_eight", "queue_drop", "queue_drop_two"])
+def test_queued_frames_follow_the_search_sample(tmp_path, name):
+    records, beats, settings, truth = queue_case(tmp_path, name)
+    frames = [record for record in records if record["kind"] == "FRAME"]
+    assert len(frames) == len(truth)
+    assert all(frame["settled"] and not frame["ambiguous"] for frame in frames)
+    arrival = {}
+    for cycle, tid, _, _ in beats:
+        arrival.setdefault(tid, []).append(cycle)
+    for tid in {frame["tid"] for frame in frames}:
+        assert settings[("false", tid)] == 0
+        own = [frame for frame in frames if frame["tid"] == tid]
+        for earlier, later in zip(own, own[1:]):
+            # search sample of a preamble-only frame at 1/32 and BACKOFF 4
+            search = earlier["start_index"] + 572 + 3 * 8
+            assert 2 <= later["start_index"] - search <= 20
+            # the later decision reaches the stream 24 samples after its e, before the
+            # earlier FRAME's release when no other job waits
+            decided = arrival[tid][later["start_index"] + 527 + 24]
+            if name == "queue_single":
+                assert decided < earlier["release"]
+
+
+def test_stalled_frames_are_spread(tmp_path):
+    records, beats, settings, truth = queue_case(tmp_path, "queue_stall")
+    frames = [record for record in records if record["kind"] == "FRAME"]
+    assert len(frames) == 16
+    assert all(frame["settled"] for frame in frames)
+    for tid in range(8):
+        first, second = [frame for frame in frames if frame["tid"] == tid]
+        assert 1600 <= second["start_index"] - first["start_index"] <= 2600
+        symbols = [record for record in records if record["kind"] == "SYMBOL" and record["tid"] == tid]
+        assert len(symbols) == 4
+    # every first frame is due before any second one, so the stall holds them together
+    assert max(frame["release"] for frame in frames if frame["frame"] == 0) < min(
+        frame["release"] for frame in frames if frame["frame"] == 1
+    )
