@@ -434,13 +434,23 @@ def queued_stream(tid, frames, seed, lead=400):
     )
 
 
-def stalled_stream(tid, seed):
-    """Two bursts of the FCH and one symbol, 1,600 to 2,600 samples apart."""
+def stalled_stream(tid, seed, close=False):
+    """Two bursts of the FCH and one symbol, 1,600 to 2,600 samples apart.
+
+    With close, every second burst starts within 150 samples of sample 2,700, so
+    that a stall that ends soon after the last release leaves their windows unread
+    but not yet overwritten.
+    """
     rng = np.random.default_rng(seed)
     cp = (32, 16, 8)[tid % 3]
     length = 4 * (256 + cp)
-    gaps = (int(rng.integers(1600, 2601)) - length, 1500)
-    lead = int(rng.integers(300, 701))
+    if close:
+        lead = int(rng.integers(300, 701))
+        spacing = 2700 + int(rng.integers(0, 151)) - lead
+    else:
+        spacing = int(rng.integers(1600, 2601))
+        lead = int(rng.integers(300, 701))
+    gaps = (spacing - length, 1500)
     cfo = float(rng.uniform(-0.45, 0.45))
     return stream(
         tid,
@@ -479,6 +489,11 @@ def held_frame_cases():
             "queue_stall",
             "eight streams at 11 Msps with two frames each, for a sink stalled over every release",
             [stalled_stream(tid, 91200 + tid) for tid in range(8)],
+        ),
+        Case(
+            "queue_stall_near",
+            "the same with the second frames close together, so that their symbols are read after the stall",
+            [stalled_stream(tid, 91500 + tid, close=True) for tid in range(8)],
         ),
         Case(
             "queue_drop",

@@ -135,8 +135,9 @@ def test_queued_frames_follow_the_search_sample(tmp_path, name):
                 assert decided < earlier["release"]
 
 
-def test_stalled_frames_are_spread(tmp_path):
-    records, beats, settings, truth = queue_case(tmp_path, "queue_stall")
+@pytest.mark.parametrize("name", ["queue_stall", "queue_stall_near"])
+def test_stalled_frames_are_spread(tmp_path, name):
+    records, beats, settings, truth = queue_case(tmp_path, name)
     frames = [record for record in records if record["kind"] == "FRAME"]
     assert len(frames) == 16
     assert all(frame["settled"] for frame in frames)
