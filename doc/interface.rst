@@ -799,8 +799,8 @@ The output buffer holds whole records. When the sink has stalled and a
 SYMBOL record would not fit, the record is dropped whole and counted in
 ``DROPPED``. With ``tready`` high every cycle is a beat boundary and no two
 FRAME headers share a release cycle, because their last section-B samples
-arrived in different cycles. A FRAME that is not late and leaves after its
-release cycle is counted in ``STALLED``.
+arrived in different cycles. A FRAME that is not late and is accepted by
+the sink after its release cycle is counted in ``STALLED``.
 
 A stream can be decided again before its FRAME has left, and its FRAMEs
 then wait in the order of their decisions, which is also their release
