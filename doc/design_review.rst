@@ -6,7 +6,9 @@ it. They worked concrete cases through it and reported only faults they
 could show. A second reading of the plan added the cases marked R2, and the
 first target run added R3. The far-path scan (R4) and the search while a
 frame is tracked (R5) were reviewed the same way before their RTL was
-written, and R6 to R8 list faults found while building and testing. Each
+written, and R6 to R8 list faults found while building and testing. R9-1
+is a fault found by testing, and the rest of R9 comes from the review of
+its fix, the output buffer's FRAME queue, before its RTL was written. Each
 row gives the failing case, its severity, the fix now in the specification,
 and the test or run that covers it. A row whose cover is not yet in place
 says so, and the README lists it among the known issues.
@@ -662,3 +664,95 @@ first draft, each now fixed in the design.
      - low
      - The specification's sentence is updated from a measurement.
      - ``ft_far_aligned_11`` and ``ft_far_aligned_8``.
+   * - R9-1
+     - A stream decided again while its FRAME waited for release (preamble
+       B 2 to 20 samples after A's search sample, SYMBOLS 0, 1/32 prefix,
+       11 Msps) lost A's FRAME, because the output buffer held one header a
+       stream. Under a stalled sink, A's departure released B's symbol
+       windows, so B's SYMBOL records left about 15,000 cycles ahead of B's
+       FRAME.
+     - high
+     - A head slot and three queued headers a stream, held FRAMEs in the
+       order they became due, a fifth FRAME replaces the newest and counts
+       in ``DROPPED``, and the departure event names the frame count that
+       the window reader matches.
+     - Top-level ``queue_single``, ``queue_single32``, ``queue_narrow``,
+       ``queue_eight``, ``queue_stall``, ``queue_stall_long``,
+       ``queue_stall_near``, ``queue_drop`` and ``queue_drop_two``, which
+       failed before the fix. The output buffer and window reader unit
+       tests, ``a_symbol_after_own_frame`` and the ``out_buf:frames``
+       proof.
+   * - R9-2
+     - A header arriving in the cycle its stream's head leaves, or while
+       the refill of that slot is in flight, had no defined place. It could
+       stay in the RAM behind an empty slot or collide with the refill.
+     - high
+     - The slot counts as full while its refill is in flight. An arriving
+       header goes straight into the slot only when the slot is free or
+       leaving and nothing of its stream is queued or in flight.
+     - The output buffer unit test, the checker's per-stream model of
+       waiting FRAMEs in every test and the ``out_buf:frames`` proof.
+   * - R9-3
+     - A header load for one stream and a stale scan drop for another in
+       the same cycle would need two reads of the queue RAM.
+     - medium
+     - The RAM read is issued in the leaving cycle, and a scan drop waits
+       in any cycle in which a head is loaded.
+     - ``a_one_queue_read`` and ``a_queue_read_write_apart`` in every test,
+       and the ``out_buf`` proofs.
+   * - R9-4
+     - A FRAME whose stream still has a record in the buffer cannot leave,
+       so held FRAMEs could not keep the order in which they became due.
+     - medium
+     - The specification says that such a FRAME is passed over by due
+       FRAMEs of other streams until the record has left.
+     - The scoreboard's order check of held FRAMEs in every test, and the
+       ``out_buf:frames`` proof (a FRAME after its stream's earlier
+       records).
+   * - R9-5
+     - A late FRAME, and a queued FRAME promoted after a stall, were made
+       due at once, so a FRAME decided 3 cycles before its release cycle
+       left before it.
+     - medium
+     - A FRAME is due only from its release cycle, and the engine's
+       ``late`` flag no longer makes it due.
+     - ``a_frame_not_early`` in every test, the output buffer unit test's
+       late case, the top-level ``late`` and the ``out_buf:frames`` proof.
+   * - R9-6
+     - The specification and the design notes gave due cycles one to two
+       cycles apart, so the order of a late FRAME and a normal one under a
+       stall could not be predicted.
+     - medium
+     - One definition of when a FRAME becomes due, in its release cycle or
+       two cycles after a late decision or after the FRAME ahead of it was
+       first shown.
+     - The output buffer unit test's stalled-sink case and the
+       scoreboard's order check.
+   * - R9-7
+     - After a stall of 2^19 cycles a queued FRAME's release compare wraps,
+       so it could wait up to 2^20 cycles and block its stream.
+     - low
+     - A FRAME is due unless its release cycle lies 1 to 26,400 cycles
+       ahead, so only a wait over 2^20 - 26,400 cycles is misjudged, by at
+       most 26,400.
+     - Not covered by a test (a stall of over a million cycles). The limit
+       is stated in the specification.
+   * - R9-8
+     - The 16-bit frame count in the departure event repeats after 65,536
+       decisions of one stream during one FRAME's wait (a stall of about
+       1.4 s).
+     - low
+     - The limit is stated in the specification.
+     - Not covered by a test.
+   * - R9-9
+     - The text's own figures were off. Its bound of three waiting FRAMEs
+       compared 843 samples with 845, a FRAME leaves 683 samples after
+       ``e`` at 11 Msps and not 687, and with a far placement two releases
+       of one stream can be far closer than the stated 9,000 cycles.
+     - low
+     - The bound counts the jobs and the sample ``e`` before the posting
+       sample, the figures are corrected, and the 9,000-cycle claim is
+       gone.
+     - ``queue_single`` (two FRAMEs waiting with ``tready`` high) and the
+       model self-test that each of its decisions comes before the previous
+       FRAME's release.
