@@ -301,6 +301,35 @@ module fmg_out_buf_formal
     assign stale_event = out_regs_count[CNT_STALE];
     assign dropped_event = out_regs_count[CNT_DROPPED];
 
+    // Arrivals, discards and DROPPED counts a cycle late. A FRAME stops
+    // waiting in the cycle before it is first shown, so we learn in cycle t
+    // whether it still waited in cycle t - 1, and judge the arrival of that
+    // cycle then.
+    header_entry_t                    arrival_header_q;
+    logic          [ NUM_STREAMS-1:0] arrival_q;
+    logic          [ NUM_STREAMS-1:0] discarded_q;
+    logic          [ NUM_STREAMS-1:0] dropped_q;
+    logic          [RECORD_SEQ_W-1:0] arrival_records_q[NUM_STREAMS];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        arrival_q   <= '0;
+        discarded_q <= '0;
+        dropped_q   <= '0;
+      end else begin
+        for (int t = 0; t < NUM_STREAMS; t++) begin
+          arrival_q[t] <= ft_out_header_valid && (ft_out_header.stream == STREAM_W'(t));
+        end
+        discarded_q <= discarded;
+        dropped_q   <= dropped;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      arrival_header_q  <= ft_out_header;
+      arrival_records_q <= records_in_q;
+    end
+
     for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
       logic [WAITING_W-1:0] count_shown;
       logic [WAITING_W-1:0] count_left;
@@ -311,19 +340,16 @@ module fmg_out_buf_formal
       logic [MAX_WAITING-1:0][EPOCH_W-1:0] epochs_next;
       logic [MAX_WAITING-1:0][RECORD_SEQ_W-1:0] records_next;
       logic [WAITING_W-1:0] waiting_next;
-      logic arrival;
       logic shown_ok;
       logic discard_ok;
       logic [RECORD_SEQ_W-1:0] records_ahead;
 
-      assign arrival = ft_out_header_valid && (ft_out_header.stream == STREAM_W'(s));
       assign shown[s] = frame_shown && (m_axis_tid == STREAM_W'(s));
       assign discarded[s] = stale_event.valid && !record_stale
           && (stale_event.stream == STREAM_W'(s));
       assign dropped[s] = dropped_event.valid && (dropped_event.stream == STREAM_W'(s));
 
-      // A FRAME first shown in this cycle no longer waits in it, and neither
-      // does one counted in STALE
+      // Cycle t - 1: FRAMEs that stopped waiting in it, then its arrival
       always_comb begin
         frames = wait_frame_q[s];
         epochs = wait_epoch_q[s];
@@ -336,23 +362,23 @@ module fmg_out_buf_formal
             records[i] = records[i+1];
           end
         end
-        count_left   = count_shown - WAITING_W'(discarded[s]);
+        count_left   = count_shown - WAITING_W'(discarded_q[s]);
         frames_next  = frames;
         epochs_next  = epochs;
         records_next = records;
-        if (discarded[s]) begin
+        if (discarded_q[s]) begin
           for (int i = 0; i < MAX_WAITING - 1; i++) begin
             frames_next[i]  = frames[i+1];
             epochs_next[i]  = epochs[i+1];
             records_next[i] = records[i+1];
           end
         end
-        overflow[s]  = arrival && (count_left == WAITING_W'(MAX_WAITING));
-        waiting_next = count_left + WAITING_W'(arrival && !overflow[s]);
-        if (arrival) begin
-          frames_next[waiting_next-1]  = ft_out_header.header.frame_count;
-          epochs_next[waiting_next-1]  = ft_out_header.header.epoch;
-          records_next[waiting_next-1] = records_in_q[s];
+        overflow[s]  = arrival_q[s] && (count_left == WAITING_W'(MAX_WAITING));
+        waiting_next = count_left + WAITING_W'(arrival_q[s] && !overflow[s]);
+        if (arrival_q[s]) begin
+          frames_next[waiting_next-1]  = arrival_header_q.header.frame_count;
+          epochs_next[waiting_next-1]  = arrival_header_q.header.epoch;
+          records_next[waiting_next-1] = arrival_records_q[s];
         end
       end
 
@@ -364,7 +390,7 @@ module fmg_out_buf_formal
           records_out_q[s]  <= '0;
         end else begin
           waiting_q[s]      <= waiting_next;
-          dropped_owed_q[s] <= overflow[s] && !dropped[s];
+          dropped_owed_q[s] <= overflow[s] && !dropped_q[s];
           if (record_taken && chan_out_beat.stream == STREAM_W'(s)) begin
             records_in_q[s] <= records_in_q[s] + 1'b1;
           end
@@ -396,21 +422,21 @@ module fmg_out_buf_formal
 
       // A STALE count that is not a record's discards the oldest waiting
       // FRAME, and only while its epoch is old
-      assign discard_ok = (count_shown != '0) && (epochs[0] != sched_all_epoch[s]);
+      assign discard_ok = (count_shown != '0) && (epochs[0] != epoch_q[s]);
 
       a_stale_discard :
-      assert property (@(posedge clk) !rst_n || !discarded[s] || discard_ok);
+      assert property (@(posedge clk) !rst_n || !discarded_q[s] || discard_ok);
 
-      // A FRAME lost to a full stream counts in DROPPED in its own cycle or
-      // the next, and no other DROPPED count comes
+      // A FRAME lost to a full stream counts in DROPPED in its arrival cycle
+      // or the next, and no other DROPPED count comes
       a_dropped_expected :
-      assert property (@(posedge clk) !rst_n || !dropped[s] || overflow[s] || dropped_owed_q[s]);
+      assert property (@(posedge clk) !rst_n || !dropped_q[s] || overflow[s] || dropped_owed_q[s]);
 
       a_dropped_counted :
-      assert property (@(posedge clk) !rst_n || !dropped_owed_q[s] || dropped[s]);
+      assert property (@(posedge clk) !rst_n || !dropped_owed_q[s] || dropped_q[s]);
 
       assign tracked_lost[s] = tracked_q && (tracked_header_q.stream == STREAM_W'(s)) && (
-          (discarded[s] && frames[0] == tracked_header_q.header.frame_count) ||
+          (discarded_q[s] && frames[0] == tracked_header_q.header.frame_count) ||
           (overflow[s] && frames[MAX_WAITING-1] == tracked_header_q.header.frame_count));
 
       if (s == 0) begin : g_cover
@@ -421,7 +447,7 @@ module fmg_out_buf_formal
         cover property (@(posedge clk) rst_n && waiting_q[s] == WAITING_W'(3));
 
         c_overflow :
-        cover property (@(posedge clk) rst_n && overflow[s] && dropped[s]);
+        cover property (@(posedge clk) rst_n && overflow[s] && dropped_q[s]);
       end
     end
 
