@@ -72,9 +72,9 @@ says so, and the README lists it among the known issues.
      - Output buffer unit test (random ``tready``, FRAMEs due in
        consecutive cycles), the top-level ``random_ready`` and
        ``long_stalls``, and the ``out_buf`` proofs with up to five FRAMEs
-       of a stream: ``stable`` (unbounded), ``records`` and ``frames``
-       (14 cycles), and the random Verilator run of their harness. The
-       header spacing they assume is proved on the engine
+       of a stream: ``stable`` (unbounded), ``records`` (14 cycles),
+       ``frames`` (16 cycles), and the random Verilator run of their
+       harness. The header spacing they assume is proved on the engine
        (``ft_stale:spacing``, unbounded).
    * - 6
      - The first-arrival search saw the injected pseudo-path and started the

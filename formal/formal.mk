@@ -5,7 +5,7 @@ SBY ?= sby
 VERILATOR ?= $(firstword $(wildcard /usr/local/bin/verilator) verilator)
 
 FORMAL_BUILD := $(CURDIR)/$(BUILD)/formal
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 1200
 
 # Proofs as folder:task, where an empty task runs the folder's only task
 FORMAL_PROOFS := \

@@ -10,7 +10,7 @@ stable: depth 4
 records: mode bmc
 records: depth 14
 frames: mode bmc
-frames: depth 14
+frames: depth 16
 cover: mode cover
 cover: depth 16
 
