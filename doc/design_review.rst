@@ -67,8 +67,9 @@ says so, and the README lists it among the known issues.
      - FRAME headers had nowhere to wait when the sink stalls, so one was
        lost or changed under ``tvalid``.
      - high
-     - One pending FRAME per stream, released at the next beat boundary
-       after its release cycle. Stalled FRAMEs are counted apart.
+     - FRAMEs wait per stream (one pending FRAME a stream, then the queue
+       of R9-1) and take the next beat boundary once due. Stalled FRAMEs
+       are counted apart.
      - Output buffer unit test (random ``tready``, FRAMEs due in
        consecutive cycles), the top-level ``random_ready`` and
        ``long_stalls``, and the ``out_buf`` proofs with up to five FRAMEs
