@@ -56,7 +56,8 @@ run on a machine of this size, and the limits a user must know.
   phase and timing drift with symbol slip.
 - FRAME records released a fixed `DECISION_LATENCY` (26,400 cycles) after
   the decided last preamble sample, and SYMBOL records with 200 equalized
-  subcarriers.
+  subcarriers. Up to four FRAMEs of a stream wait in order, so a stream
+  decided again before its FRAME has left keeps both.
 - APB4 register file with per-stream configuration, counters, interrupt
   and the firmware-written preamble table. The register header is
   `sw/fmg_ofdmrx_regs.h`.
@@ -117,10 +118,10 @@ are from the separate runs each row names.
 | Formal proofs | pass | 22 of 22 proofs and their four concurrent-SVA simulations (bounds in Formal proofs, "Results"), on this tree | `make formal` |
 | Mutants | all killed, at most two waived | 54 killed, 1 waived with its reason, 3 proved equivalent (m40 by `formal/pilot_busy`, m06 by `formal/est_busy`, m53 by `formal/pilot_finish`) and 1 whose line is gone (m11), of 59 rows (deliberate one-line RTL faults applied to copies, `dv/mutants/table.rst`). The kills come from `make mutants` and from runs of the rows added since, m57 and m58 after their new test cases (the estimator test's low-noise frames, the pilot test's drift step). Run alone, m06 and m53 survive their tests | `make mutants`, `MUTANT_JOBS=1 dv/mutants/run.sh m53 m57 m58` |
 | Generic area of the default build | units together under 750,000 cells, each unit under its budget | missed: 756,051 cells for the units together (1,598,669 before the area work). Four units over their budgets, the fine-timing engine at 349,152 against 250,000 (Area by unit) | `make area` |
-| Clock at the ASAP7 slow corner, after synthesis | 425 MHz (2,353 ps), no negative slack | met: the full default build (32 streams, 16 bits) has a worst setup slack of +164.1 ps at the slow corner and no failing endpoint, 952,442 cells, 95,048 flops, 271 RAM macros, 284,628 um2. Worst hold slack at the fast corner -2.0 ps before layout (known issues). The run took 2 hours 4 minutes and 3.1 GB on the loaded machine, on this tree's RTL (commit e13c1f7). The one-stream build also meets it, by +1.8 ps, on a path from the engine's buffer select into the history's macro address (771,866 cells, 75,223 flops, 199 macros, 138,555 um2, hold -2.0 ps before layout, 1 hour 48 minutes, commit e042b71) | `make synth`, `make synth SYN_PARAMS="NUM_STREAMS 1" SYN_VARIANT=base_s1` |
+| Clock at the ASAP7 slow corner, after synthesis | 425 MHz (2,353 ps), no negative slack | met before the FRAME queue change of the output buffer and window reader, which has not been synthesized: the full default build (32 streams, 16 bits) has a worst setup slack of +164.1 ps at the slow corner and no failing endpoint, 952,442 cells, 95,048 flops, 271 RAM macros, 284,628 um2. Worst hold slack at the fast corner -2.0 ps before layout (known issues). The run took 2 hours 4 minutes and 3.1 GB on the loaded machine, on this tree's RTL (commit e13c1f7). The one-stream build also meets it, by +1.8 ps, on a path from the engine's buffer select into the history's macro address (771,866 cells, 75,223 flops, 199 macros, 138,555 um2, hold -2.0 ps before layout, 1 hour 48 minutes, commit e042b71) | `make synth`, `make synth SYN_PARAMS="NUM_STREAMS 1" SYN_VARIANT=base_s1` |
 | Layouts | every unit: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | on this tree's RTL `fmg_sync_reset`, `fmg_regs` at 1 stream, 5 of the FFT's 12 sub-units, `fmg_ft_ref` and `fmg_nco_lane` are signed off, and `fmg_history` at 1 stream missed hold after two attempts (-194.5 ps at its best). `fmg_ref_ram`, `fmg_ingress`, `fmg_cfo` and `fmg_out_buf` were signed off on older commits, and the CFO unit and the output buffer have changed since. The other runs of the list were not reached, and the correlator and the fine-timing engine contain leaves over 40,000 cells with no smaller size (Layout by unit) | `make pnr` |
-| RTL with the ASAP7 macro models | passes | `single_smoke` (1 stream) and `aligned32` (32 streams) pass, after the RAM wrapper lost its read hold in the history and reorder banks | `make gates-macros`, `make gates-macros GATES_STREAMS=32 GATES_TEST=aligned32` |
-| Gate-level checks, one-stream netlist | from X, every control output known after reset, and one top-level test passes | reset check passes: every control output known in all 413 cycles checked, on the flow's 771,866-cell netlist with the PDK's cell models (Icarus build 213 s and 8.8 GB, run 412 s and 3.3 GB). `single_smoke` has no result, because its Verilator build was stopped after 47 minutes in the inline stage (known issues) | `make gates-reset`, `make gates-test GATES_JOBS=1` with `GATES_NETLIST` naming the netlist of `make synth SYN_PARAMS="NUM_STREAMS 1" SYN_VARIANT=base_s1` on commit e042b71 |
+| RTL with the ASAP7 macro models | passes | before the FRAME queue change, not run since: `single_smoke` (1 stream) and `aligned32` (32 streams) pass, after the RAM wrapper lost its read hold in the history and reorder banks | `make gates-macros`, `make gates-macros GATES_STREAMS=32 GATES_TEST=aligned32` |
+| Gate-level checks, one-stream netlist | from X, every control output known after reset, and one top-level test passes | reset check passes, on a netlist from before the FRAME queue change: every control output known in all 413 cycles checked, on the flow's 771,866-cell netlist with the PDK's cell models (Icarus build 213 s and 8.8 GB, run 412 s and 3.3 GB). `single_smoke` has no result, because its Verilator build was stopped after 47 minutes in the inline stage (known issues) | `make gates-reset`, `make gates-test GATES_JOBS=1` with `GATES_NETLIST` naming the netlist of `make synth SYN_PARAMS="NUM_STREAMS 1" SYN_VARIANT=base_s1` on commit e042b71 |
 | Simulation speed | | 10,000 to 19,000 cycles/s a run with five runs side by side on a loaded 8-core machine | `make -C dv/tb test` (`build/tb/results.txt`) |
 | Target run time | | `target_sui3` and `target_mobile`, 40 parts (8,000 frames) each, in about 82 minutes each with 3 jobs, and `target_nodrop` 10 parts in about 23 minutes with 2 jobs, all three side by side with a synthesis and a layout on the shared 8-core machine (commit e042b71) | `dv/tb/targets.sh` |
 | CI time | half an hour | 23 minutes for release 1.0, not measured on this tree | `.ci/run` |
@@ -374,6 +375,17 @@ test: the failing tests stay in the suite.
   `(f - 1/2) / 128` rather than the best value in the interval, and it
   neither scales carriers beyond 1.5 in magnitude nor holds saturated ones
   to 5%.
+- The FRAME queue has two stated limits that no test reaches. A FRAME
+  that waits more than 2^20 - 26,400 cycles behind others of its stream
+  can be held up to 26,400 cycles longer, and the window reader matches a
+  departing FRAME by its 16-bit frame count, which repeats after 65,536
+  decisions of a stream during one FRAME's wait (a stall of about 1.4 s).
+  The testbench's check of the order of held FRAMEs and of which FRAME a
+  fifth one replaces has never been seen to fail on a faulty design, and
+  the `out_buf:frames` proof does not reach a FRAME overflow in the cycle
+  of a record drop, which only the output buffer unit test drives. With
+  `tready` high the `queue_*` tests reach two waiting FRAMEs of a stream,
+  not the three that the specification allows.
 - Pilot drift is tracked, without noise, below 0.227 sample a symbol (710
   ppm at a 1/4 prefix, 861 ppm at 1/32). Noise narrows it.
 - The FFT's output value is undefined while `out_valid` is low, because the
