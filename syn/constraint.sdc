@@ -19,7 +19,12 @@ set_input_delay -clock clk -min $input_min $other_inputs
 set_output_delay -clock clk -max $output_max [all_outputs]
 set_output_delay -clock clk -min $output_min [all_outputs]
 
-# rst_n only clears the two flops of fmg_sync_reset, asynchronously, and
-# their synchronous release is what reaches the design. The pin therefore
-# has no timing relation to clk, and the flow expects it left untimed.
-set_false_path -from [get_ports rst_n]
+# rst_n is a false path only where it clears the two flops of
+# fmg_sync_reset (at the top and in the synchronizer laid out alone),
+# because their synchronous release is what reaches the design. In every
+# other unit rst_n is that synchronized reset on the flops' asynchronous
+# clears, so it keeps the input delays above and is checked for recovery and
+# removal. current_design names the linked top, in the flow as in OpenSTA.
+if {[current_design] in {fmg_ofdmrx fmg_sync_reset}} {
+  set_false_path -from [get_ports rst_n]
+}
