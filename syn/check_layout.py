@@ -70,7 +70,8 @@ def main(argv=None):
     parser.add_argument("reports", help="the run's reports folder (reports/PLATFORM/DESIGN/VARIANT)")
     parser.add_argument("logs", help="the run's logs folder (logs/PLATFORM/DESIGN/VARIANT)")
     parser.add_argument("--corner", action="append", default=[], metavar="NAME=FILE",
-                        help="report_worst_slack output of the routed netlist at one corner")
+                        help="syn/layout_timing.tcl output of the routed netlist at one corner")
+    parser.add_argument("--sdc", help="the SDC that the layout was timed with (6_final.sdc)")
     args = parser.parse_args(argv)
 
     failures = []
@@ -123,14 +124,31 @@ def main(argv=None):
             check(f"{kind} violations", bool(match) and match.group(1) == "0",
                   f"{match.group(1)} endpoints" if match else f"no {kind}_violation_count section")
 
-    # Each corner alone, from OpenSTA on the routed netlist and its parasitics
+    # Each corner alone, from OpenSTA on the routed netlist and its
+    # parasitics. Recovery and removal may go untimed only where the run's
+    # own SDC makes rst_n a false path, as it does for the reset synchronizer.
+    sdc = read(args.sdc) if args.sdc else None
+    reset_false_path = bool(sdc and re.search(r"set_false_path\\?\s+-from \[get_ports \{?rst_n\}?\]", sdc))
+    if sdc is None:
+        check("layout SDC", False, f"no {args.sdc}" if args.sdc else "no --sdc given")
     for corner in args.corner:
         name, _, path = corner.partition("=")
         text = read(path) or ""
-        for kind, delay in (("setup", "max"), ("hold", "min")):
-            match = re.search(rf"worst slack {delay} (\S+)", text)
-            check(f"{kind} slack at {name}", bool(match) and float(match.group(1)) >= 0,
-                  f"{match.group(1)} ps" if match else f"no figure in {path}")
+        for kind in ("setup", "hold", "recovery", "removal"):
+            match = re.search(rf"^worst slack {kind} (-?\d+(?:\.\d+)?|none)(?: at (\S+))?$", text, re.M)
+            if not match:
+                check(f"{kind} slack at {name}", False, f"no figure in {path}")
+            # A slack printed as -0.0 is still negative
+            elif match.group(1) != "none":
+                check(f"{kind} slack at {name}", not match.group(1).startswith("-"),
+                      f"{match.group(1)} ps at {match.group(2)}")
+            elif kind in ("recovery", "removal") and reset_false_path:
+                check(f"{kind} slack at {name}", True, "untimed, rst_n is a false path in the layout SDC")
+            else:
+                check(f"{kind} slack at {name}", False, "no path timed")
+        pins = re.search(r"^asynchronous pins (\d+)$", text, re.M)
+        if pins:
+            print(f"INFO: {pins.group(1)} asynchronous pins at {name}")
 
     metrics = read(os.path.join(args.logs, "6_report.json"))
     values = json.loads(metrics) if metrics else {}

@@ -106,7 +106,7 @@ PNR_LOGS = $(SYN_PNR)/logs/asap7/fmg_ofdmrx/$(PNR_RUN_VARIANT)
 PNR_RESULTS = $(SYN_PNR)/results/asap7/fmg_ofdmrx/$(PNR_RUN_VARIANT)
 
 # The flow reports the worst slack over both corners, so the routed netlist
-# is timed again at each corner alone
+# is timed again at each corner alone, with recovery and removal
 .PHONY: pnr-check
 pnr-check: syn-tree
 	@for corner in WC BC; do \
@@ -118,10 +118,10 @@ pnr-check: syn-tree
 	    FMG_SPEF=$(PNR_RESULTS)/6_final.spef \
 	    FMG_TOP=$$(sed -n 's/^\*DESIGN "\(.*\)"/\1/p' $(PNR_RESULTS)/6_final.spef) \
 	    sta -no_splash -exit syn/layout_timing.tcl > $(SYN_PNR)/timing_$$corner.log 2>&1; \
-	  grep '^worst slack' $(SYN_PNR)/timing_$$corner.log > $(SYN_PNR)/timing_$$corner.txt; \
+	  grep -E '^(worst slack|asynchronous pins)' $(SYN_PNR)/timing_$$corner.log > $(SYN_PNR)/timing_$$corner.txt; \
 	done
 	@syn/check_layout.py $(PNR_REPORTS) $(PNR_LOGS) --corner WC=$(SYN_PNR)/timing_WC.txt \
-	  --corner BC=$(SYN_PNR)/timing_BC.txt
+	  --corner BC=$(SYN_PNR)/timing_BC.txt --sdc $(PNR_RESULTS)/6_final.sdc
 
 # Gate-level checks of the netlist that make synth writes for one small
 # build, outside CI: the netlist from X through reset in Icarus, then one
