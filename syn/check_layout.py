@@ -22,16 +22,22 @@ def section(report, title):
     return match.group(1) if match else None
 
 
-def worst_path(text):
-    """Start, end, corner and slack of the first path in a report_checks section."""
-    fields = {}
-    for key, pattern in (("start", r"^Startpoint: (\S+)"), ("end", r"^Endpoint: (\S+)"),
-                         ("corner", r"^Corner: (\S+)"), ("slack", r"^\s*(-?[\d.]+)\s+slack")):
-        match = re.search(pattern, text, re.M)
-        if not match:
-            return None
-        fields[key] = match.group(1)
-    return fields
+def worst_paths(text):
+    """Check, start, end, corner and slack of each path in a report_checks
+    section, which gives the worst path of every path group."""
+    paths = []
+    for block in re.split(r"^(?=Startpoint: )", text, flags=re.M)[1:]:
+        fields = {}
+        for key, pattern in (("start", r"^Startpoint: (\S+)"), ("end", r"^Endpoint: (\S+)"),
+                             ("corner", r"^Corner: (\S+)"), ("slack", r"^\s*(-?[\d.]+)\s+slack")):
+            match = re.search(pattern, block, re.M)
+            if match:
+                fields[key] = match.group(1)
+        check = re.search(r"^Endpoint: .*\((recovery|removal) check", block, re.M)
+        fields["check"] = check.group(1) if check else None
+        if len(fields) == 5:
+            paths.append(fields)
+    return paths
 
 
 def run_minutes(logs):
@@ -170,10 +176,9 @@ def main(argv=None):
               f"area {values.get('finish__design__instance__area')} um2, "
               f"utilization {values.get('finish__design__instance__utilization')}")
     for kind, delay in (("setup", "max"), ("hold", "min")):
-        path = worst_path(section(finish or "", f"report_checks -path_delay {delay}") or "")
-        if path:
-            print(f"INFO: worst {kind} path at corner {path['corner']}, slack {path['slack']} ps, "
-                  f"from {path['start']} to {path['end']}")
+        for path in worst_paths(section(finish or "", f"report_checks -path_delay {delay}") or ""):
+            print(f"INFO: worst {path['check'] or kind} path at corner {path['corner']}, "
+                  f"slack {path['slack']} ps, from {path['start']} to {path['end']}")
     minutes = run_minutes(args.logs)
     if minutes:
         print(f"INFO: {minutes:.0f} minutes in the flow's steps")
