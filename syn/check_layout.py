@@ -131,8 +131,9 @@ def main(argv=None):
                   f"{match.group(1)} endpoints" if match else f"no {kind}_violation_count section")
 
     # Each corner alone, from OpenSTA on the routed netlist and its
-    # parasitics. Recovery and removal may go untimed only where the run's
-    # own SDC makes rst_n a false path, as it does for the reset synchronizer.
+    # parasitics. Recovery and removal may go untimed only in a netlist with
+    # no asynchronous pin, or where the run's own SDC makes rst_n a false
+    # path, as it does for the reset synchronizer.
     sdc = read(args.sdc) if args.sdc else None
     reset_false_path = bool(sdc and re.search(r"set_false_path\\?\s+-from \[get_ports \{?rst_n\}?\]", sdc))
     if sdc is None:
@@ -140,6 +141,7 @@ def main(argv=None):
     for corner in args.corner:
         name, _, path = corner.partition("=")
         text = read(path) or ""
+        pins = re.search(r"^asynchronous pins (\d+)$", text, re.M)
         for kind in ("setup", "hold", "recovery", "removal"):
             match = re.search(rf"^worst slack {kind} (-?\d+(?:\.\d+)?|none)(?: at (\S+))?$", text, re.M)
             if not match:
@@ -148,13 +150,15 @@ def main(argv=None):
             elif match.group(1) != "none":
                 check(f"{kind} slack at {name}", not match.group(1).startswith("-"),
                       f"{match.group(1)} ps at {match.group(2)}")
-            elif kind in ("recovery", "removal") and reset_false_path:
+            elif kind in ("setup", "hold"):
+                check(f"{kind} slack at {name}", False, "no path timed")
+            elif pins and pins.group(1) == "0":
+                check(f"{kind} slack at {name}", True, "untimed, the netlist has no asynchronous pin")
+            elif reset_false_path:
                 check(f"{kind} slack at {name}", True, "untimed, rst_n is a false path in the layout SDC")
             else:
-                check(f"{kind} slack at {name}", False, "no path timed")
-        pins = re.search(r"^asynchronous pins (\d+)$", text, re.M)
-        if pins:
-            print(f"INFO: {pins.group(1)} asynchronous pins at {name}")
+                check(f"{kind} slack at {name}", False,
+                      f"no path timed to {pins.group(1) + ' ' if pins else ''}asynchronous pins")
 
     metrics = read(os.path.join(args.logs, "6_report.json"))
     values = json.loads(metrics) if metrics else {}
