@@ -33,7 +33,7 @@ def worst_paths(text):
             match = re.search(pattern, block, re.M)
             if match:
                 fields[key] = match.group(1)
-        check = re.search(r"^Endpoint: .*\((recovery|removal) check", block, re.M)
+        check = re.search(r"\((recovery|removal) check against", block)
         fields["check"] = check.group(1) if check else None
         if len(fields) == 5:
             paths.append(fields)
