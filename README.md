@@ -83,8 +83,8 @@ make lint elab test coverage formal mutants
 | `make mutants` | the mutant table in `dv/mutants/table.rst`, deliberate one-line RTL faults applied to copies |
 | `make area` | generic cells and flops of every unit against `syn/area_budgets.txt` (yosys `synth -flatten -noabc`, RAM macros as black boxes), failing on a unit over its budget (not in CI) |
 | `make synth` | ORFS synthesis, hierarchical, of the full design or of one unit (`SYN_TOP=fmg_cfo`), setup timed at the slow corner and hold at the fast one, with a table by unit (not in CI) |
-| `make pnr` | ORFS layout of every run in `syn/pnr_runs.txt` (each unit whole at a reduced size, or its sub-units) from the same config and SDC, each followed by `make pnr-check`. `PNR_RUN=pnr_cfo` runs one entry (not in CI) |
-| `make pnr-check` | reads a layout run's own reports, times the routed netlist at WC and BC alone, and fails on a missing report, an unrouted net, a router DRC violation or negative setup or hold slack at either corner |
+| `make pnr` | ORFS layout of every run in `syn/pnr_runs.txt` (each unit whole at a reduced size, or its sub-units) from the same config and SDC, each followed by `make pnr-check`. Every unit run times `rst_n` like the other inputs, and only `fmg_sync_reset` keeps it a false path. `PNR_RUN=pnr_cfo` runs one entry (not in CI) |
+| `make pnr-check` | reads a layout run's own reports, times the routed netlist at WC and BC alone, prints the worst setup, hold, recovery and removal slack at each, and fails on a missing report or figure, an unrouted net, a router DRC violation or a negative setup, hold, recovery or removal slack at either corner |
 | `make gates` | the one-stream netlist that `make synth SYN_PARAMS="NUM_STREAMS 1" SYN_VARIANT=base_s1` writes, from X through reset in Icarus, then one top-level test in Verilator on cell models made from the Liberty files (not in CI) |
 | `make gates-macros` | the RTL with the ASAP7 macro models through the gate-level test's case (not in CI) |
 | `dv/tb/targets.sh` | the long target runs, parts in parallel (not in CI) |
@@ -162,70 +162,87 @@ file takes at most 773.5 ps of a bus and every driver leaves it at least
 
 ### Layout by unit
 
-`make pnr` takes every run in `syn/pnr_runs.txt` through the stock
-OpenROAD flow, one after the other, from the one config (`syn/config.mk`)
-and SDC (`syn/constraint.sdc`). That is 425 MHz, with the SDC's minimum and
-maximum delays on every port. After each run `make pnr-check` reads the
-run's own reports and times the routed netlist with its parasitics again at
-the WC and BC corners alone, because the flow reports only the worst slack
-over both. A unit is laid out whole at its smallest shipped stream count
-where that stays under about 40,000 cells, and otherwise as its sub-units.
-One entry alone is `make pnr PNR_RUN=pnr_regs_s1`.
+`make pnr` takes every run in `syn/pnr_runs.txt` through the stock OpenROAD
+flow, one after the other, from the one config (`syn/config.mk`) and SDC
+(`syn/constraint.sdc`). That is 425 MHz, with the SDC's minimum and maximum
+delays on every port. After each run `make pnr-check` reads the run's own
+reports and times the routed netlist with its parasitics again at the WC
+and BC corners alone, because the flow reports only the worst slack over
+both. It prints the worst setup, hold, recovery and removal slack at each
+corner, and a negative, missing or unreadable figure fails the run. A unit
+is laid out whole at its smallest shipped stream count where that stays
+under about 40,000 cells, and otherwise as its sub-units. One entry alone
+is `make pnr PNR_RUN=pnr_regs_s1`.
 
-Cells are the flow's count after synthesis, and the layouts on this tree's
-RTL ran on commit e042b71. Figures from older commits give the worst slack
-over both corners only, and a unit whose cell count has changed since then
-has to be laid out again. Note that at BC the flow's own worst hold slack
-and the OpenSTA figure in the table differ by up to 2.0 ps either way,
-while at WC they agree. The check fails if either is negative. On the
-shared machine an FFT stage of about 1,000 cells took 5 to 10 minutes of
-flow, the register file 77 and `fmg_ft_ref` with its 8 macros 35, so we
-expect the whole list to take about a day. The runs marked not run were not
-reached.
+The SDC makes `rst_n` a false path only when the design is `fmg_ofdmrx` or
+`fmg_sync_reset`, because there the pin clears nothing but the
+synchronizer's two flops. In every other run `rst_n` stands for the
+synchronized reset that drives the flops' asynchronous clears, so it gets
+the input delays of the other inputs (470.6 ps maximum, 117.65 ps minimum),
+and both the flow and the check time its recovery and removal. The check
+passes a missing recovery or removal figure only for a netlist with no
+asynchronous pin (`fmg_ref_ram`, whose one flop has no reset) or where the
+layout's own SDC makes `rst_n` a false path (`fmg_sync_reset`).
 
-| Unit | Laid out as | Cells | Macros | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Run (`make pnr PNR_RUN=...`), commit | Result |
-|---|---|---|---|---|---|---|---|
-| `fmg_sync_reset` | whole | 5 | 0 | +1,703.4 / +1,798.2 | +74.6 / +34.5 | `pnr_sync_reset`, e042b71 | signed off (3 minutes of flow) |
-| `fmg_regs` | 1 stream | 10,297 | 2 | +1,069.8 / +1,247.0 | +9.4 / +17.5 | `pnr_regs_s1`, e042b71 | signed off (77 minutes of flow) |
-| `fmg_ref_ram` | whole | 103 | 2 | +1,488 (worst) | +35.2 (worst) | `pnr_ref_ram`, 19ca627 | signed off on commit 19ca627 |
-| `fmg_ingress` | 32 streams | 2,065 | 2 | +1,313 (worst) | +0.8 (worst) | `pnr_ingress_s32`, d63665b | signed off on commit d63665b |
-| `fmg_stream_sched` | 1 stream | 23,320 | 12 |  |  | `pnr_stream_sched_s1` | not run |
-| `fmg_history` | 1 stream | 16,825 | 42 | | hold -194.5 after clock-tree synthesis (best) | `pnr_history_s1`, e042b71 | not signed off after two attempts, both stopped in clock-tree synthesis by the repair's buffer cap. The first left -279.3 ps hold on a macro's write data after 5,352 hold buffers, and the second, with `PNR_BUFFER_PERCENT=60`, -194.5 ps on `read_b_valid_q1` after 16,050. Its inputs drive flops and macro write data directly, and we think the clock tree that reaches its 42 macros arrives too late for the SDC's 117 ps minimum input delay, which only a unit laid out alone sees |
-| `fmg_cfo` | whole | 17,558 | 10 | +1,169.1 (worst) | +34.2 (worst) | `pnr_cfo`, bdab017 | signed off on commit bdab017 at 21,942 cells, changed since |
-| `fmg_win_reader` | 1 stream | 26,589 | 10 |  |  | `pnr_win_reader_s1` | not run |
-| `fmg_out_buf` | 8 streams | 10,523 | 12 | +392.1 (worst) | +2.0 (worst) | `pnr_out_buf_s8`, 19ca627 | signed off on commit 19ca627 at 10,478 cells, changed since |
-| `fmg_correlator` | sub-unit | 66,396 at 1 stream | 6 | | | below | not signed off: over 40,000 cells at 1 stream, and its only sub-unit, `fmg_correlator_norm` (7,508 cells), is not run. The rest, about 59,000 cells, has no smaller size |
-| `fmg_fine_timing` | sub-units | about 415,000 in its sub-units | 92 at 32 streams | | | below | not signed off: `fmg_ft_metric` (99,919 cells), `fmg_ft_xcorr_tree` (129,662) and `fmg_ft_xcorr_search` (76,621) have no size parameter and no sub-units, and only the NCO lane of the snapshot (92,762) can be laid out alone, which leaves about 35,000 of its cells out |
-| `fmg_fft` | 12 sub-units | 51,277 | 5 | | | below | not signed off: 5 of 12 sub-units signed off on this tree's RTL and one on an older commit |
-| `fmg_chan_est` | 4 sub-units at 1 stream | about 107,000 at 1 stream in its sub-units |  | | | below | not run |
+Layouts made before this change left `rst_n` untimed in every unit. Their
+rows give setup and hold only and say "not re-run", and those units have to
+be laid out again before they are signed off. Cells are the flow's count
+after synthesis. The runs that time `rst_n` ran on commits 2e25212 to
+00ed06f, whose RTL is this tree's for every unit laid out there, and on
+1111dbe, which brought in the FRAME queue change of the output buffer and
+the window reader. Figures from commits before e042b71 give the worst slack
+over both corners only. Note that at BC the flow's own worst hold slack and
+the OpenSTA figure in the table differ by about 2 ps either way (the
+ingress's first attempt had -0.14 ps from the flow against +2.0 ps from
+OpenSTA), while at WC they agree. The check fails if either is negative. On
+the shared machine an FFT stage of about 1,000 cells took 4 to 10 minutes
+of flow, the output buffer at 8 streams 76, the register file 77 and
+`fmg_ft_ref` with its 8 macros 35, so we expect the whole list to take
+about a day. The runs marked not run were not reached.
+
+| Unit | Laid out as | Cells | Macros | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Recovery slack WC / BC (ps) | Removal slack WC / BC (ps) | Run (`make pnr PNR_RUN=...`), commit | Result |
+|---|---|---|---|---|---|---|---|---|---|
+| `fmg_sync_reset` | whole | 5 | 0 | +1,703.4 / +1,798.2 | +74.6 / +34.5 | untimed, false path | untimed, false path | `pnr_sync_reset`, e042b71 | signed off (3 minutes of flow). Its constraints did not change, so it was not re-run |
+| `fmg_regs` | 1 stream | 10,297 | 2 | +1,069.8 / +1,247.0 | +9.4 / +17.5 | not timed | not timed | `pnr_regs_s1`, e042b71 | not re-run since `rst_n` is timed. Signed off before with `rst_n` untimed (77 minutes of flow) |
+| `fmg_ref_ram` | whole | 103 | 2 | +1,488.1 / +1,571.2 | +34.3 / +43.8 | none, no asynchronous pin | none, no asynchronous pin | `pnr_ref_ram`, 5e24f82 | signed off (5 minutes of flow) |
+| `fmg_ingress` | 32 streams | 2,065 | 2 | +1,303.2 / +1,560.2 | +27.2 / +14.2 | +1,679.5 / +1,780.2 | +29.7 / +65.3 | `pnr_ingress_s32`, 1111dbe | signed off on the second attempt (13 minutes of flow), with hold repaired to a 10 ps margin (`HOLD_SLACK_MARGIN=10`). The first, on commit 1a09fa3 at zero margin, failed on the flow's own hold figure, -0.14 ps at BC on two of the FIFO macro's write data pins, where OpenSTA at BC alone gave +2.0 ps |
+| `fmg_stream_sched` | 1 stream | 23,320 | 12 |  |  |  |  | `pnr_stream_sched_s1` | not run |
+| `fmg_history` | 1 stream | 16,825 | 42 |  | hold -194.5 after clock-tree synthesis (best) | not timed | not timed | `pnr_history_s1`, e042b71 | not signed off after two attempts with `rst_n` untimed, both stopped in clock-tree synthesis by the repair's buffer cap, and not re-run since. The first left -279.3 ps hold on a macro's write data after 5,352 hold buffers, and the second, with `PNR_BUFFER_PERCENT=60`, -194.5 ps on `read_b_valid_q1` after 16,050. Its inputs drive flops and macro write data directly, and we think the clock tree that reaches its 42 macros arrives too late for the SDC's 117 ps minimum input delay, which only a unit laid out alone sees |
+| `fmg_cfo` | whole | 17,558 | 10 | +1,169.1 (worst) | +34.2 (worst) | not timed | not timed | `pnr_cfo`, bdab017 | not re-run. Signed off on commit bdab017 at 21,942 cells with `rst_n` untimed, changed since |
+| `fmg_win_reader` | 1 stream | 26,589 | 10 |  |  |  |  | `pnr_win_reader_s1` | not run. Its RTL changed with the FRAME queue on commit 1111dbe, and it has never been laid out |
+| `fmg_out_buf` | 8 streams | 11,699 | 16 | +217.0 / +837.2 | +62.5 / +10.0 | +1,593.3 / +1,755.0 | +72.2 / +60.2 | `pnr_out_buf_s8`, 1111dbe | signed off (76 minutes of flow) |
+| `fmg_correlator` | sub-unit | 66,396 at 1 stream | 6 |  |  |  |  | below | not signed off: over 40,000 cells at 1 stream, and its only sub-unit, `fmg_correlator_norm` (7,508 cells), is not run. The rest, about 59,000 cells, has no smaller size |
+| `fmg_fine_timing` | sub-units | about 415,000 in its sub-units | 92 at 32 streams |  |  |  |  | below | not signed off: `fmg_ft_metric` (99,919 cells), `fmg_ft_xcorr_tree` (129,662) and `fmg_ft_xcorr_search` (76,621) have no size parameter and no sub-units, and only the NCO lane of the snapshot (92,762) can be laid out alone, which leaves about 35,000 of its cells out |
+| `fmg_fft` | 12 sub-units | 51,277 | 5 |  |  |  |  | below | not signed off: the reorder and the DELAY 1 and 2 stages are signed off with `rst_n` timed, and the DELAY 4, 8, 16 and 128 stages only with it untimed |
+| `fmg_chan_est` | 4 sub-units at 1 stream | about 107,000 at 1 stream in its sub-units |  |  |  |  |  | below | not run |
 
 The sub-unit runs are below. The rest of a split unit, such as the FFT's
 output scaling and tag registers (about 100 cells), is not laid out alone.
 
-| Unit | Sub-unit | Cells | Macros | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Run (`make pnr PNR_RUN=...`), commit | Result |
-|---|---|---|---|---|---|---|---|
-| `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 2) | 704 | 0 | +1,367.6 / +1,641.5 | +28.4 / +33.8 | `pnr_fft_sdf2`, e042b71 | signed off (5 minutes of flow) |
-| `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 1) | 998 | 0 | +1,036.8 / +1,466.3 | +53.5 / +38.5 | `pnr_fft_sdf1`, e042b71 | signed off (7 minutes of flow) |
-| `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 8) | 1,140 | 0 | +1,382.5 / +1,643.0 | +14.5 / +30.2 | `pnr_fft_sdf8`, e042b71 | signed off (9 minutes of flow) |
-| `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 4) | 1,284 | 0 | +1,122.2 / +1,516.9 | +36.6 / +32.7 | `pnr_fft_sdf4`, e042b71 | signed off (10 minutes of flow) |
-| `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 16) | 1,843 | 0 | +1,066.4 / +1,488.0 | +28.6 / +29.3 | `pnr_fft_sdf16`, e042b71 | signed off (15 minutes of flow) |
-| `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 32) | 2,127 | 0 |  |  | `pnr_fft_sdf32` | not finished: stopped in detailed routing with 123 violations at 90% of its second iteration, after 21 minutes |
-| `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 64) | 16,056 | 0 |  |  | `pnr_fft_sdf64` | not run |
-| `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 128) | 748 | 1 | +1,252 (worst) | +17.0 (worst) | `pnr_fft_sdf128`, 19ca627 | signed off on commit 19ca627 |
-| `fmg_fft` | `fmg_fft_rotate` (W256) | 8,730 | 0 |  |  | `pnr_fft_rot256` | not run |
-| `fmg_fft` | `fmg_fft_rotate` (W64) | 8,390 | 0 |  |  | `pnr_fft_rot64` | not run |
-| `fmg_fft` | `fmg_fft_rotate` (W16) | 8,418 | 0 |  |  | `pnr_fft_rot16` | not run |
-| `fmg_fft` | `fmg_fft_reorder` | 471 | 4 | +1,259 (worst) | +20.8 (worst) | `pnr_fft_reorder`, 19ca627 | signed off on commit 19ca627 at 749 cells, changed since |
-| `fmg_fine_timing` | `fmg_ft_queue` | 98 | 4 | +1,497 (worst) | +7.6 (worst) | `pnr_ft_queue`, 19ca627 | signed off on commit 19ca627 |
-| `fmg_fine_timing` | `fmg_ft_ref` | 1,707 | 8 | +1,294.3 / +1,479.7 | +32.3 / +26.2 | `pnr_ft_ref`, e042b71 | signed off (35 minutes of flow) |
-| `fmg_fine_timing` | `fmg_ft_buffer` | 5,558 | 80 |  |  | `pnr_ft_buffer` | not run |
-| `fmg_fine_timing` | `fmg_ft_decide` | 9,118 | 0 |  |  | `pnr_ft_decide` | not run |
-| `fmg_fine_timing` | `fmg_nco_lane` (four in the snapshot) | 14,397 | 0 | +709.6 / +1,345.3 | +38.5 / +39.3 | `pnr_nco_lane`, e042b71 | signed off (85 minutes of flow) |
-| `fmg_correlator` | `fmg_correlator_norm` | 7,508 | 0 |  |  | `pnr_correlator_norm` | not run |
-| `fmg_chan_est` | `fmg_chan_inverse` at 1 stream | 9,496 | 0 |  |  | `pnr_chan_inverse_s1` | not run |
-| `fmg_chan_est` | `fmg_chan_pilot` at 1 stream | 28,312 | 0 |  |  | `pnr_chan_pilot_s1` | not run |
-| `fmg_chan_est` | `fmg_equalizer` at 1 stream | 31,707 | 0 |  |  | `pnr_equalizer_s1` | not run |
-| `fmg_chan_est` | `fmg_chan_ls` | 37,758 | 0 |  |  | `pnr_chan_ls` | not run |
+| Unit | Sub-unit | Cells | Macros | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Recovery slack WC / BC (ps) | Removal slack WC / BC (ps) | Run (`make pnr PNR_RUN=...`), commit | Result |
+|---|---|---|---|---|---|---|---|---|---|
+| `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 2) | 704 | 0 | +1,367.6 / +1,641.5 | +28.5 / +33.8 | +1,949.3 / +1,918.2 | +18.9 / +66.6 | `pnr_fft_sdf2`, 1a09fa3 | signed off (4 minutes of flow) |
+| `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 1) | 998 | 0 | +1,034.0 / +1,466.7 | +54.2 / +38.5 | +1,937.1 / +1,912.2 | +35.4 / +75.8 | `pnr_fft_sdf1`, 00ed06f | signed off (5 minutes of flow) |
+| `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 8) | 1,140 | 0 | +1,382.5 / +1,643.0 | +14.5 / +30.2 | not timed | not timed | `pnr_fft_sdf8`, e042b71 | not re-run. Signed off before with `rst_n` untimed (9 minutes of flow) |
+| `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 4) | 1,284 | 0 | +1,122.2 / +1,516.9 | +36.6 / +32.7 | not timed | not timed | `pnr_fft_sdf4`, e042b71 | not re-run. Signed off before with `rst_n` untimed (10 minutes of flow) |
+| `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 16) | 1,843 | 0 | +1,066.4 / +1,488.0 | +28.6 / +29.3 | not timed | not timed | `pnr_fft_sdf16`, e042b71 | not re-run. Signed off before with `rst_n` untimed (15 minutes of flow) |
+| `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 32) | 2,127 | 0 |  |  |  |  | `pnr_fft_sdf32` | not finished: stopped in detailed routing with 123 violations at 90% of its second iteration, after 21 minutes, with `rst_n` untimed |
+| `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 64) | 16,056 | 0 |  |  |  |  | `pnr_fft_sdf64` | not run |
+| `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 128) | 748 | 1 | +1,252 (worst) | +17.0 (worst) | not timed | not timed | `pnr_fft_sdf128`, 19ca627 | not re-run. Signed off on commit 19ca627 with `rst_n` untimed |
+| `fmg_fft` | `fmg_fft_rotate` (W256) | 8,730 | 0 |  |  |  |  | `pnr_fft_rot256` | not run |
+| `fmg_fft` | `fmg_fft_rotate` (W64) | 8,390 | 0 |  |  |  |  | `pnr_fft_rot64` | not run |
+| `fmg_fft` | `fmg_fft_rotate` (W16) | 8,418 | 0 |  |  |  |  | `pnr_fft_rot16` | not run |
+| `fmg_fft` | `fmg_fft_reorder` | 471 | 4 | +1,274.3 / +1,496.0 | +34.2 / +32.4 | +1,842.9 / +1,880.1 | +28.8 / +57.5 | `pnr_fft_reorder`, 5e24f82 | signed off (9 minutes of flow) |
+| `fmg_fine_timing` | `fmg_ft_queue` | 98 | 4 | +1,496.9 / +1,569.0 | +7.6 / +13.7 | +1,935.7 / +1,916.7 | +35.2 / +67.5 | `pnr_ft_queue`, 2e25212 | signed off (6 minutes of flow) |
+| `fmg_fine_timing` | `fmg_ft_ref` | 1,707 | 8 | +1,294.3 / +1,479.7 | +32.3 / +26.2 | not timed | not timed | `pnr_ft_ref`, e042b71 | not re-run. Signed off before with `rst_n` untimed (35 minutes of flow) |
+| `fmg_fine_timing` | `fmg_ft_buffer` | 5,558 | 80 |  |  |  |  | `pnr_ft_buffer` | not run |
+| `fmg_fine_timing` | `fmg_ft_decide` | 9,118 | 0 |  |  |  |  | `pnr_ft_decide` | not run |
+| `fmg_fine_timing` | `fmg_nco_lane` (four in the snapshot) | 14,397 | 0 | +709.6 / +1,345.3 | +38.5 / +39.3 | not timed | not timed | `pnr_nco_lane`, e042b71 | not re-run. Signed off before with `rst_n` untimed (85 minutes of flow) |
+| `fmg_correlator` | `fmg_correlator_norm` | 7,508 | 0 |  |  |  |  | `pnr_correlator_norm` | not run |
+| `fmg_chan_est` | `fmg_chan_inverse` at 1 stream | 9,496 | 0 |  |  |  |  | `pnr_chan_inverse_s1` | not run |
+| `fmg_chan_est` | `fmg_chan_pilot` at 1 stream | 28,312 | 0 |  |  |  |  | `pnr_chan_pilot_s1` | not run |
+| `fmg_chan_est` | `fmg_equalizer` at 1 stream | 31,707 | 0 |  |  |  |  | `pnr_equalizer_s1` | not run |
+| `fmg_chan_est` | `fmg_chan_ls` | 37,758 | 0 |  |  |  |  | `pnr_chan_ls` | not run |
 
 ### Area by unit
 
@@ -391,19 +408,26 @@ test: the failing tests stay in the suite.
   all exactly -4 - 4j takes R64 and the real part of P64 to 2^39, R64 then
   reads as negative, and the stream detects nothing there. No test drives
   it.
-- Layout sign-off is incomplete. On this tree's RTL `make pnr` has signed
-  off `fmg_sync_reset`, `fmg_regs` (1 stream), 5 of the FFT's 12 sub-units,
-  `fmg_ft_ref` and `fmg_nco_lane`. `fmg_history` at 1 stream stopped twice
-  in clock-tree synthesis on hold, at -279.3 ps and, with
-  `PNR_BUFFER_PERCENT=60`, at -194.5 ps after 16,050 hold buffers.
-  `fmg_ref_ram`, `fmg_ingress`, `fmg_cfo` and `fmg_out_buf` were signed
-  off on older commits, and `fmg_cfo` and
-  `fmg_out_buf` have changed since. `fmg_stream_sched`, `fmg_win_reader`
-  and the other sub-units in `syn/pnr_runs.txt` have not been run, and `fmg_correlator` (about 59,000 cells outside its
-  normalizer at 1 stream) and `fmg_fine_timing` (its metric,
-  cross-correlation tree and search, 76,621 to 129,662 cells each) contain
-  logic over 40,000 cells that has no smaller size or sub-unit, so
-  `make pnr` does not lay it out (Layout by unit).
+- Layout sign-off is incomplete. Every unit run now times `rst_n` with
+  recovery and removal, and only `fmg_sync_reset` keeps it a false path.
+  Since that change `make pnr` has signed off `fmg_ref_ram`, `fmg_ingress`
+  (32 streams, with hold repaired to a 10 ps margin), `fmg_out_buf` (8
+  streams, on this tree's RTL), `fmg_ft_queue`, `fmg_fft_reorder` and the
+  FFT's DELAY 1 and 2 stages, and no run has missed recovery or removal.
+  The worst removal slack among them is +18.9 ps (DELAY 2 stage at WC).
+  `fmg_regs` (1 stream), `fmg_cfo`, `fmg_ft_ref`, `fmg_nco_lane` and the
+  FFT's DELAY 4, 8, 16 and 128 stages were signed off with `rst_n` untimed
+  and have not been laid out again, and `fmg_cfo` has changed since.
+  `fmg_win_reader` changed with the FRAME queue and has not been laid out.
+  `fmg_history` at 1 stream stopped twice in clock-tree synthesis on hold
+  before the change, at -279.3 ps and, with `PNR_BUFFER_PERCENT=60`, at
+  -194.5 ps after 16,050 hold buffers. `fmg_stream_sched` and the other
+  sub-units in `syn/pnr_runs.txt` have not been run, and `fmg_correlator`
+  (about 59,000 cells outside its normalizer at 1 stream) and
+  `fmg_fine_timing` (its metric, cross-correlation tree and search, 76,621
+  to 129,662 cells each) contain logic over 40,000 cells that has no
+  smaller size or sub-unit, so `make pnr` does not lay it out (Layout by
+  unit).
 - The gate-level top-level test has not run. `make gates` takes the
   flow's one-stream netlist (771,866 cells, 1 hour 48 minutes of
   `make synth SYN_PARAMS="NUM_STREAMS 1" SYN_VARIANT=base_s1` on commit
