@@ -1,4 +1,4 @@
-# Worst setup, hold, recovery and removal slack of a routed layout at one corner (OpenSTA)
+# Worst slack of each check of a routed layout at one corner (OpenSTA)
 
 foreach lib $::env(FMG_LIBS) {
   read_liberty $lib
@@ -11,7 +11,7 @@ read_spef $::env(FMG_SPEF)
 # Recovery and removal are checked on every asynchronous clear the SDC times
 set sta_recovery_removal_checks_enabled 1
 
-# Worst path of each path group, sorted by check. Recovery and removal go to
+# Worst path of each path group, kept by check. Recovery and removal go to
 # the asynchronous group, and every other check counts as setup or hold.
 set worst [dict create]
 foreach delay {max min} {
