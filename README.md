@@ -188,21 +188,22 @@ Layouts made before this change left `rst_n` untimed in every unit. Their
 rows give setup and hold only and say "not re-run", and those units have to
 be laid out again before they are signed off. Cells are the flow's count
 after synthesis. The runs that time `rst_n` ran on commits 2e25212 to
-00ed06f, whose RTL is this tree's for every unit laid out there, and on
-1111dbe, which brought in the FRAME queue change of the output buffer and
-the window reader. Figures from commits before e042b71 give the worst slack
-over both corners only. Note that at BC the flow's own worst hold slack and
-the OpenSTA figure in the table differ by about 2 ps either way (the
-ingress's first attempt had -0.14 ps from the flow against +2.0 ps from
-OpenSTA), while at WC they agree. The check fails if either is negative. On
-the shared machine an FFT stage of about 1,000 cells took 4 to 10 minutes
-of flow, the output buffer at 8 streams 76, the register file 77 and
-`fmg_ft_ref` with its 8 macros 35, so we expect the whole list to take
-about a day. The runs marked not run were not reached.
+70db1d6. In between the RTL changed only where the FRAME queue, merged on
+1111dbe, touched the output buffer, the window reader and the wiring
+between them, and the output buffer was laid out after it, so every figure
+with recovery and removal is for this tree's RTL. Figures from commits
+before e042b71 give the worst slack over both corners only. Note that at BC
+the flow's own worst hold slack and the OpenSTA figure in the table differ
+by about 2 ps either way (the ingress's first attempt had -0.14 ps from the
+flow against +2.0 ps from OpenSTA), while at WC they agree. The check fails
+if either is negative. On the shared machine an FFT stage of about 1,000
+cells took 4 to 10 minutes of flow, the output buffer at 8 streams 76, the
+register file 77 and `fmg_ft_ref` with its 8 macros 35, so we expect the
+whole list to take about a day. The runs marked not run were not reached.
 
 | Unit | Laid out as | Cells | Macros | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Recovery slack WC / BC (ps) | Removal slack WC / BC (ps) | Run (`make pnr PNR_RUN=...`), commit | Result |
 |---|---|---|---|---|---|---|---|---|---|
-| `fmg_sync_reset` | whole | 5 | 0 | +1,703.4 / +1,798.2 | +74.6 / +34.5 | untimed, false path | untimed, false path | `pnr_sync_reset`, e042b71 | signed off (3 minutes of flow). Its constraints did not change, so it was not re-run |
+| `fmg_sync_reset` | whole | 5 | 0 | +1,703.4 / +1,798.2 | +74.6 / +34.5 | untimed, false path | untimed, false path | `pnr_sync_reset`, 70db1d6 | signed off (2 minutes of flow), with the same figures as before the change |
 | `fmg_regs` | 1 stream | 10,297 | 2 | +1,069.8 / +1,247.0 | +9.4 / +17.5 | not timed | not timed | `pnr_regs_s1`, e042b71 | not re-run since `rst_n` is timed. Signed off before with `rst_n` untimed (77 minutes of flow) |
 | `fmg_ref_ram` | whole | 103 | 2 | +1,488.1 / +1,571.2 | +34.3 / +43.8 | none, no asynchronous pin | none, no asynchronous pin | `pnr_ref_ram`, 5e24f82 | signed off (5 minutes of flow) |
 | `fmg_ingress` | 32 streams | 2,065 | 2 | +1,303.2 / +1,560.2 | +27.2 / +14.2 | +1,679.5 / +1,780.2 | +29.7 / +65.3 | `pnr_ingress_s32`, 1111dbe | signed off on the second attempt (13 minutes of flow), with hold repaired to a 10 ps margin (`HOLD_SLACK_MARGIN=10`). The first, on commit 1a09fa3 at zero margin, failed on the flow's own hold figure, -0.14 ps at BC on two of the FIFO macro's write data pins, where OpenSTA at BC alone gave +2.0 ps |
@@ -213,7 +214,7 @@ about a day. The runs marked not run were not reached.
 | `fmg_out_buf` | 8 streams | 11,699 | 16 | +217.0 / +837.2 | +62.5 / +10.0 | +1,593.3 / +1,755.0 | +72.2 / +60.2 | `pnr_out_buf_s8`, 1111dbe | signed off (76 minutes of flow) |
 | `fmg_correlator` | sub-unit | 66,396 at 1 stream | 6 |  |  |  |  | below | not signed off: over 40,000 cells at 1 stream, and its only sub-unit, `fmg_correlator_norm` (7,508 cells), is not run. The rest, about 59,000 cells, has no smaller size |
 | `fmg_fine_timing` | sub-units | about 415,000 in its sub-units | 92 at 32 streams |  |  |  |  | below | not signed off: `fmg_ft_metric` (99,919 cells), `fmg_ft_xcorr_tree` (129,662) and `fmg_ft_xcorr_search` (76,621) have no size parameter and no sub-units, and only the NCO lane of the snapshot (92,762) can be laid out alone, which leaves about 35,000 of its cells out |
-| `fmg_fft` | 12 sub-units | 51,277 | 5 |  |  |  |  | below | not signed off: the reorder and the DELAY 1 and 2 stages are signed off with `rst_n` timed, and the DELAY 4, 8, 16 and 128 stages only with it untimed |
+| `fmg_fft` | 12 sub-units | 51,277 | 5 |  |  |  |  | below | not signed off: the reorder and the DELAY 1, 2, 4 and 8 stages are signed off with `rst_n` timed, the DELAY 16 and 128 stages only with it untimed, and the DELAY 32 and 64 stages and the three rotators not at all |
 | `fmg_chan_est` | 4 sub-units at 1 stream | about 107,000 at 1 stream in its sub-units |  |  |  |  |  | below | not run |
 
 The sub-unit runs are below. The rest of a split unit, such as the FFT's
@@ -223,8 +224,8 @@ output scaling and tag registers (about 100 cells), is not laid out alone.
 |---|---|---|---|---|---|---|---|---|---|
 | `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 2) | 704 | 0 | +1,367.6 / +1,641.5 | +28.5 / +33.8 | +1,949.3 / +1,918.2 | +18.9 / +66.6 | `pnr_fft_sdf2`, 1a09fa3 | signed off (4 minutes of flow) |
 | `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 1) | 998 | 0 | +1,034.0 / +1,466.7 | +54.2 / +38.5 | +1,937.1 / +1,912.2 | +35.4 / +75.8 | `pnr_fft_sdf1`, 00ed06f | signed off (5 minutes of flow) |
-| `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 8) | 1,140 | 0 | +1,382.5 / +1,643.0 | +14.5 / +30.2 | not timed | not timed | `pnr_fft_sdf8`, e042b71 | not re-run. Signed off before with `rst_n` untimed (9 minutes of flow) |
-| `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 4) | 1,284 | 0 | +1,122.2 / +1,516.9 | +36.6 / +32.7 | not timed | not timed | `pnr_fft_sdf4`, e042b71 | not re-run. Signed off before with `rst_n` untimed (10 minutes of flow) |
+| `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 8) | 1,140 | 0 | +1,383.8 / +1,643.6 | +14.5 / +30.1 | +1,904.5 / +1,897.9 | +25.2 / +65.3 | `pnr_fft_sdf8`, 1111dbe | signed off (7 minutes of flow) |
+| `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 4) | 1,284 | 0 | +1,124.9 / +1,522.5 | +37.6 / +32.7 | +1,949.9 / +1,922.0 | +21.4 / +63.7 | `pnr_fft_sdf4`, 70db1d6 | signed off (7 minutes of flow) |
 | `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 16) | 1,843 | 0 | +1,066.4 / +1,488.0 | +28.6 / +29.3 | not timed | not timed | `pnr_fft_sdf16`, e042b71 | not re-run. Signed off before with `rst_n` untimed (15 minutes of flow) |
 | `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 32) | 2,127 | 0 |  |  |  |  | `pnr_fft_sdf32` | not finished: stopped in detailed routing with 123 violations at 90% of its second iteration, after 21 minutes, with `rst_n` untimed |
 | `fmg_fft` | `fmg_fft_sdf_stage` (DELAY 64) | 16,056 | 0 |  |  |  |  | `pnr_fft_sdf64` | not run |
@@ -413,21 +414,21 @@ test: the failing tests stay in the suite.
   Since that change `make pnr` has signed off `fmg_ref_ram`, `fmg_ingress`
   (32 streams, with hold repaired to a 10 ps margin), `fmg_out_buf` (8
   streams, on this tree's RTL), `fmg_ft_queue`, `fmg_fft_reorder` and the
-  FFT's DELAY 1 and 2 stages, and no run has missed recovery or removal.
-  The worst removal slack among them is +18.9 ps (DELAY 2 stage at WC).
-  `fmg_regs` (1 stream), `fmg_cfo`, `fmg_ft_ref`, `fmg_nco_lane` and the
-  FFT's DELAY 4, 8, 16 and 128 stages were signed off with `rst_n` untimed
-  and have not been laid out again, and `fmg_cfo` has changed since.
-  `fmg_win_reader` changed with the FRAME queue and has not been laid out.
-  `fmg_history` at 1 stream stopped twice in clock-tree synthesis on hold
-  before the change, at -279.3 ps and, with `PNR_BUFFER_PERCENT=60`, at
-  -194.5 ps after 16,050 hold buffers. `fmg_stream_sched` and the other
-  sub-units in `syn/pnr_runs.txt` have not been run, and `fmg_correlator`
-  (about 59,000 cells outside its normalizer at 1 stream) and
-  `fmg_fine_timing` (its metric, cross-correlation tree and search, 76,621
-  to 129,662 cells each) contain logic over 40,000 cells that has no
-  smaller size or sub-unit, so `make pnr` does not lay it out (Layout by
-  unit).
+  FFT's DELAY 1, 2, 4 and 8 stages, and `fmg_sync_reset` again with its
+  false path. No run has missed recovery or removal, and the worst removal
+  slack among them is +18.9 ps (the DELAY 2 stage at WC). `fmg_regs` (1
+  stream), `fmg_cfo`, `fmg_ft_ref`, `fmg_nco_lane` and the FFT's DELAY 16
+  and 128 stages were signed off with `rst_n` untimed and have not been
+  laid out again, and `fmg_cfo` has changed since. `fmg_win_reader` changed
+  with the FRAME queue and has not been laid out. `fmg_history` at 1 stream
+  stopped twice in clock-tree synthesis on hold before the change, at
+  -279.3 ps and, with `PNR_BUFFER_PERCENT=60`, at -194.5 ps after 16,050
+  hold buffers. `fmg_stream_sched` and the other sub-units in
+  `syn/pnr_runs.txt` have not been run, and `fmg_correlator` (about 59,000
+  cells outside its normalizer at 1 stream) and `fmg_fine_timing` (its
+  metric, cross-correlation tree and search, 76,621 to 129,662 cells each)
+  contain logic over 40,000 cells that has no smaller size or sub-unit, so
+  `make pnr` does not lay it out (Layout by unit).
 - The gate-level top-level test has not run. `make gates` takes the
   flow's one-stream netlist (771,866 cells, 1 hour 48 minutes of
   `make synth SYN_PARAMS="NUM_STREAMS 1" SYN_VARIANT=base_s1` on commit
