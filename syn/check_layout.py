@@ -22,16 +22,22 @@ def section(report, title):
     return match.group(1) if match else None
 
 
-def worst_path(text):
-    """Start, end, corner and slack of the first path in a report_checks section."""
-    fields = {}
-    for key, pattern in (("start", r"^Startpoint: (\S+)"), ("end", r"^Endpoint: (\S+)"),
-                         ("corner", r"^Corner: (\S+)"), ("slack", r"^\s*(-?[\d.]+)\s+slack")):
-        match = re.search(pattern, text, re.M)
-        if not match:
-            return None
-        fields[key] = match.group(1)
-    return fields
+def worst_paths(text):
+    """Check, start, end, corner and slack of each path in a report_checks
+    section, which gives the worst path of every path group."""
+    paths = []
+    for block in re.split(r"^(?=Startpoint: )", text, flags=re.M)[1:]:
+        fields = {}
+        for key, pattern in (("start", r"^Startpoint: (\S+)"), ("end", r"^Endpoint: (\S+)"),
+                             ("corner", r"^Corner: (\S+)"), ("slack", r"^\s*(-?[\d.]+)\s+slack")):
+            match = re.search(pattern, block, re.M)
+            if match:
+                fields[key] = match.group(1)
+        check = re.search(r"\((recovery|removal) check against", block)
+        fields["check"] = check.group(1) if check else None
+        if len(fields) == 5:
+            paths.append(fields)
+    return paths
 
 
 def run_minutes(logs):
@@ -70,7 +76,8 @@ def main(argv=None):
     parser.add_argument("reports", help="the run's reports folder (reports/PLATFORM/DESIGN/VARIANT)")
     parser.add_argument("logs", help="the run's logs folder (logs/PLATFORM/DESIGN/VARIANT)")
     parser.add_argument("--corner", action="append", default=[], metavar="NAME=FILE",
-                        help="report_worst_slack output of the routed netlist at one corner")
+                        help="syn/layout_timing.tcl output of the routed netlist at one corner")
+    parser.add_argument("--sdc", help="the SDC that the layout was timed with (6_final.sdc)")
     args = parser.parse_args(argv)
 
     failures = []
@@ -123,14 +130,35 @@ def main(argv=None):
             check(f"{kind} violations", bool(match) and match.group(1) == "0",
                   f"{match.group(1)} endpoints" if match else f"no {kind}_violation_count section")
 
-    # Each corner alone, from OpenSTA on the routed netlist and its parasitics
+    # Each corner alone, from OpenSTA on the routed netlist and its
+    # parasitics. Recovery and removal may go untimed only in a netlist with
+    # no asynchronous pin, or where the run's own SDC makes rst_n a false
+    # path, as it does for the reset synchronizer.
+    sdc = read(args.sdc) if args.sdc else None
+    reset_false_path = bool(sdc and re.search(r"set_false_path\\?\s+-from \[get_ports \{?rst_n\}?\]", sdc))
+    if sdc is None:
+        check("layout SDC", False, f"no {args.sdc}" if args.sdc else "no --sdc given")
     for corner in args.corner:
         name, _, path = corner.partition("=")
         text = read(path) or ""
-        for kind, delay in (("setup", "max"), ("hold", "min")):
-            match = re.search(rf"worst slack {delay} (\S+)", text)
-            check(f"{kind} slack at {name}", bool(match) and float(match.group(1)) >= 0,
-                  f"{match.group(1)} ps" if match else f"no figure in {path}")
+        pins = re.search(r"^asynchronous pins (\d+)$", text, re.M)
+        for kind in ("setup", "hold", "recovery", "removal"):
+            match = re.search(rf"^worst slack {kind} (-?\d+(?:\.\d+)?|none)(?: at (\S+))?$", text, re.M)
+            if not match:
+                check(f"{kind} slack at {name}", False, f"no figure in {path}")
+            # A slack printed as -0.0 is still negative
+            elif match.group(1) != "none":
+                check(f"{kind} slack at {name}", not match.group(1).startswith("-"),
+                      f"{match.group(1)} ps at {match.group(2)}")
+            elif kind in ("setup", "hold"):
+                check(f"{kind} slack at {name}", False, "no path timed")
+            elif pins and pins.group(1) == "0":
+                check(f"{kind} slack at {name}", True, "untimed, the netlist has no asynchronous pin")
+            elif reset_false_path:
+                check(f"{kind} slack at {name}", True, "untimed, rst_n is a false path in the layout SDC")
+            else:
+                check(f"{kind} slack at {name}", False,
+                      f"no path timed to {pins.group(1) + ' ' if pins else ''}asynchronous pins")
 
     metrics = read(os.path.join(args.logs, "6_report.json"))
     values = json.loads(metrics) if metrics else {}
@@ -152,10 +180,9 @@ def main(argv=None):
               f"area {values.get('finish__design__instance__area')} um2, "
               f"utilization {values.get('finish__design__instance__utilization')}")
     for kind, delay in (("setup", "max"), ("hold", "min")):
-        path = worst_path(section(finish or "", f"report_checks -path_delay {delay}") or "")
-        if path:
-            print(f"INFO: worst {kind} path at corner {path['corner']}, slack {path['slack']} ps, "
-                  f"from {path['start']} to {path['end']}")
+        for path in worst_paths(section(finish or "", f"report_checks -path_delay {delay}") or ""):
+            print(f"INFO: worst {path['check'] or kind} path at corner {path['corner']}, "
+                  f"slack {path['slack']} ps, from {path['start']} to {path['end']}")
     minutes = run_minutes(args.logs)
     if minutes:
         print(f"INFO: {minutes:.0f} minutes in the flow's steps")
