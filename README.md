@@ -112,10 +112,10 @@ are from the separate runs each row names.
 | The same, mobile SUI-3 at 277.8 Hz, 10 dB | | design and model alike: 7,974 of 8,000 frames found with the same start on every frame, RMS start error 2.287 samples (one frame with a false `far` 192 samples early, 0.778 without it), 99.69% ISI-free. 38 of 40 parts passed, and two failed on one SYMBOL record each. Part 7 was a testbench fault and passes on commit 528dcfc, and part 11 still fails (known issues) | `dv/tb/targets.sh target_mobile 0 39 3` on commit e042b71, `dv/tb/targets.sh target_mobile 7 7 1` on commit 528dcfc |
 | Decision latency under 32-stream load | one constant, no variation | every FRAME of the no-drop run (6,400 on commit e042b71) and of `aligned32`, `load32` and `aligned32_far` at exactly 26,400 cycles. The SUI-3 and mobile runs check it on every FRAME as well | `dv/tb/targets.sh target_nodrop 0 9 2`, `make -C dv/tb test TESTS="aligned32 load32 aligned32_far"` |
 | Residual CFO, 10 dB | at most 2% of the spacing | SUI-3: RMS 0.429%, 99.9th percentile 2.11%, worst 3.04% over 7,980 frames, 12 of them over 2%. Mobile SUI-3: RMS 0.508%, 99.9th percentile 2.24%, worst 3.05% over 7,974 frames, 17 of them over 2%. Design and model alike. Missed per frame (known issues) | the two runs above |
-| Equalized-carrier error by level, SUI-1, 30 dB | within 64 LSB RMS and 256 LSB peak | worst record RMS and peak at 0, -9, -18, -27, -36, -45, -54 and -63 dB: 12.6/50, 10.0/34, 11.4/59, 9.1/37, 12.0/38, 15.8/115, 10.8/38 and 9.3/39 LSB. Frames were found at every level, so the sweep did not reach a level where detection stops | `make -C dv/tb test TESTS=level_sweep` |
+| Equalized-carrier error by level, SUI-1, 30 dB | within 64 LSB RMS and 256 LSB peak | worst record RMS and peak, taken component by component (known issues), at 0, -9, -18, -27, -36, -45, -54 and -63 dB: 12.6/50, 10.0/34, 11.4/59, 9.1/37, 12.0/38, 15.8/115, 10.8/38 and 9.3/39 LSB. Frames were found at every level, so the sweep did not reach a level where detection stops | `make -C dv/tb test TESTS=level_sweep` |
 | Dropped samples, 32 streams at 11 Msps | none over 200 frames each | none: 32 streams at 11 Msps, 200 frames each (1,056-sample frames of preamble, FCH and one symbol at a 1/32 prefix, gaps of 700 to 763 samples), 6,400 of 6,400 frames found and matched, OVERFLOW zero on every stream, all 10 parts pass | `dv/tb/targets.sh target_nodrop 0 9 2` on commit e042b71 |
-| Tests | all pass | 98 passed, 0 failed, no known failures, on commit 1a70f27, whose RTL and tests are this tree's | `make test` inside `.ci/run` |
-| Line and branch coverage | 90% each | 97.9% lines (695 of 710), 99.1% branches (1,324 of 1,336), 55 of 55 cover points, over the 1- and 8-stream builds, on this tree | `make coverage` |
+| Tests | all pass | 107 passed, 0 failed, no known failures, on this tree, the nine `queue_*` top-level tests of FRAMEs that wait behind an earlier FRAME of their stream among them. Each of those nine failed before the output buffer's FRAME queue | `make test` inside `.ci/run` |
+| Line and branch coverage | 90% each | 97.9% lines (712 of 727), 99.1% branches (1,344 of 1,356), 55 of 55 cover points, over the 1- and 8-stream builds, on this tree | `make coverage` inside `.ci/run` |
 | Formal proofs | pass | 22 of 22 proofs and their four concurrent-SVA simulations (bounds in Formal proofs, "Results"), on this tree | `make formal` |
 | Mutants | all killed, at most two waived | 54 killed, 1 waived with its reason, 3 proved equivalent (m40 by `formal/pilot_busy`, m06 by `formal/est_busy`, m53 by `formal/pilot_finish`) and 1 whose line is gone (m11), of 59 rows (deliberate one-line RTL faults applied to copies, `dv/mutants/table.rst`). The kills come from `make mutants` and from runs of the rows added since, m57 and m58 after their new test cases (the estimator test's low-noise frames, the pilot test's drift step). Run alone, m06 and m53 survive their tests | `make mutants`, `MUTANT_JOBS=1 dv/mutants/run.sh m53 m57 m58` |
 | Generic area of the default build | units together under 750,000 cells, each unit under its budget | missed: 756,051 cells for the units together (1,598,669 before the area work). Four units over their budgets, the fine-timing engine at 349,152 against 250,000 (Area by unit) | `make area` |
