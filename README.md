@@ -121,7 +121,7 @@ are from the separate runs each row names.
 | Generic area of the default build | units together under 750,000 cells, each unit under its budget | missed: 756,051 cells for the units together (1,598,669 before the area work). Four units over their budgets, the fine-timing engine at 349,152 against 250,000 (Area by unit) | `make area` |
 | Clock at the ASAP7 slow corner, after synthesis | 425 MHz (2,353 ps), no negative slack | met before the FRAME queue change of the output buffer and window reader, which has not been synthesized: the full default build (32 streams, 16 bits) has a worst setup slack of +164.1 ps at the slow corner and no failing endpoint, 952,442 cells, 95,048 flops, 271 RAM macros, 284,628 um2. Worst hold slack at the fast corner -2.0 ps before layout (known issues). The run took 2 hours 4 minutes and 3.1 GB on the loaded machine, on this tree's RTL (commit e13c1f7). The one-stream build also meets it, by +1.8 ps, on a path from the engine's buffer select into the history's macro address (771,866 cells, 75,223 flops, 199 macros, 138,555 um2, hold -2.0 ps before layout, 1 hour 48 minutes, commit e042b71) | `make synth`, `make synth SYN_PARAMS="NUM_STREAMS 1" SYN_VARIANT=base_s1` |
 | Layouts | every unit: every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | with `rst_n` timed in every unit run, `fmg_ref_ram`, `fmg_ingress` (32 streams), `fmg_out_buf` (8 streams, on this tree's RTL), `fmg_ft_queue`, `fmg_fft_reorder`, the FFT's DELAY 1, 2, 4 and 8 stages and `fmg_sync_reset` are signed off, with no recovery or removal miss (worst removal +18.9 ps). `fmg_regs` at 1 stream, `fmg_cfo`, `fmg_ft_ref`, `fmg_nco_lane` and two more FFT stages were signed off only with `rst_n` untimed and not laid out again, `fmg_win_reader` changed and has not been laid out, `fmg_history` at 1 stream missed hold after two attempts (-194.5 ps at its best), and the correlator and the fine-timing engine contain leaves over 40,000 cells with no smaller size (Layout by unit) | `make pnr` |
-| RTL with the ASAP7 macro models | passes | before the FRAME queue change, not run since: `single_smoke` (1 stream) and `aligned32` (32 streams) pass, after the RAM wrapper lost its read hold in the history and reorder banks | `make gates-macros`, `make gates-macros GATES_STREAMS=32 GATES_TEST=aligned32` |
+| RTL with the ASAP7 macro models | passes | `queue_single32` (32 streams, with the output buffer's FRAME queue in register-file macros) passes on this tree. `single_smoke` (1 stream) and `aligned32` (32 streams) passed before the FRAME queue change, after the RAM wrapper lost its read hold in the history and reorder banks, and were not run again | `make gates-macros GATES_STREAMS=32 GATES_TEST=queue_single32`, `make gates-macros`, `make gates-macros GATES_STREAMS=32 GATES_TEST=aligned32` |
 | Gate-level checks, one-stream netlist | from X, every control output known after reset, and one top-level test passes | reset check passes, on a netlist from before the FRAME queue change: every control output known in all 413 cycles checked, on the flow's 771,866-cell netlist with the PDK's cell models (Icarus build 213 s and 8.8 GB, run 412 s and 3.3 GB). `single_smoke` has no result, because its Verilator build was stopped after 47 minutes in the inline stage (known issues) | `make gates-reset`, `make gates-test GATES_JOBS=1` with `GATES_NETLIST` naming the netlist of `make synth SYN_PARAMS="NUM_STREAMS 1" SYN_VARIANT=base_s1` on commit e042b71 |
 | Simulation speed | | 10,000 to 19,000 cycles/s a run with five runs side by side on a loaded 8-core machine | `make -C dv/tb test` (`build/tb/results.txt`) |
 | Target run time | | `target_sui3` and `target_mobile`, 40 parts (8,000 frames) each, in about 82 minutes each with 3 jobs, and `target_nodrop` 10 parts in about 23 minutes with 2 jobs, all three side by side with a synthesis and a layout on the shared 8-core machine (commit e042b71) | `dv/tb/targets.sh` |
