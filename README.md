@@ -116,8 +116,8 @@ are from the separate runs each row names.
 | Dropped samples, 32 streams at 11 Msps | none over 200 frames each | none: 32 streams at 11 Msps, 200 frames each (1,056-sample frames of preamble, FCH and one symbol at a 1/32 prefix, gaps of 700 to 763 samples), 6,400 of 6,400 frames found and matched, OVERFLOW zero on every stream, all 10 parts pass | `dv/tb/targets.sh target_nodrop 0 9 2` on commit e042b71 |
 | Tests | all pass | 107 passed, 0 failed, no known failures, on this tree, the nine `queue_*` top-level tests of FRAMEs that wait behind an earlier FRAME of their stream among them. Each of those nine failed before the output buffer's FRAME queue | `make test` inside `.ci/run` |
 | Line and branch coverage | 90% each | 97.9% lines (712 of 727), 99.1% branches (1,344 of 1,356), 55 of 55 cover points, over the 1- and 8-stream builds, on this tree | `make coverage` inside `.ci/run` |
-| Formal proofs | pass | 22 of 22 proofs and their four concurrent-SVA simulations (bounds in Formal proofs, "Results"), on this tree | `make formal` |
-| Mutants | all killed, at most two waived | 54 killed, 1 waived with its reason, 3 proved equivalent (m40 by `formal/pilot_busy`, m06 by `formal/est_busy`, m53 by `formal/pilot_finish`) and 1 whose line is gone (m11), of 59 rows (deliberate one-line RTL faults applied to copies, `dv/mutants/table.rst`). The kills come from `make mutants` and from runs of the rows added since, m57 and m58 after their new test cases (the estimator test's low-noise frames, the pilot test's drift step). Run alone, m06 and m53 survive their tests | `make mutants`, `MUTANT_JOBS=1 dv/mutants/run.sh m53 m57 m58` |
+| Formal proofs | pass | 24 of 24 proofs and their five concurrent-SVA simulations (bounds in Formal proofs, "Results"), on this tree, the output buffer's with queued FRAMEs of a stream and the engine's FRAME header spacing among them | `make formal` inside `.ci/run` |
+| Mutants | all killed, at most two waived | 54 killed, 1 waived with its reason, 3 proved equivalent (m40 by `formal/pilot_busy`, m06 by `formal/est_busy`, m53 by `formal/pilot_finish`) and 1 whose line is gone (m11), of 59 rows (deliberate one-line RTL faults applied to copies, `dv/mutants/table.rst`). The kills come from `make mutants` inside `.ci/run` on this tree, which killed 54 of the 59 rows it ran. Run alone, m06, m40 and m53 survive their tests | `make mutants` inside `.ci/run` |
 | Generic area of the default build | units together under 750,000 cells, each unit under its budget | missed: 756,051 cells for the units together (1,598,669 before the area work). Four units over their budgets, the fine-timing engine at 349,152 against 250,000 (Area by unit) | `make area` |
 | Clock at the ASAP7 slow corner, after synthesis | 425 MHz (2,353 ps), no negative slack | met before the FRAME queue change of the output buffer and window reader, which has not been synthesized: the full default build (32 streams, 16 bits) has a worst setup slack of +164.1 ps at the slow corner and no failing endpoint, 952,442 cells, 95,048 flops, 271 RAM macros, 284,628 um2. Worst hold slack at the fast corner -2.0 ps before layout (known issues). The run took 2 hours 4 minutes and 3.1 GB on the loaded machine, on this tree's RTL (commit e13c1f7). The one-stream build also meets it, by +1.8 ps, on a path from the engine's buffer select into the history's macro address (771,866 cells, 75,223 flops, 199 macros, 138,555 um2, hold -2.0 ps before layout, 1 hour 48 minutes, commit e042b71) | `make synth`, `make synth SYN_PARAMS="NUM_STREAMS 1" SYN_VARIANT=base_s1` |
 | Layouts | every unit: every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | with `rst_n` timed in every unit run, `fmg_ref_ram`, `fmg_ingress` (32 streams), `fmg_out_buf` (8 streams, on this tree's RTL), `fmg_ft_queue`, `fmg_fft_reorder`, the FFT's DELAY 1, 2, 4 and 8 stages and `fmg_sync_reset` are signed off, with no recovery or removal miss (worst removal +18.9 ps). `fmg_regs` at 1 stream, `fmg_cfo`, `fmg_ft_ref`, `fmg_nco_lane` and two more FFT stages were signed off only with `rst_n` untimed and not laid out again, `fmg_win_reader` changed and has not been laid out, `fmg_history` at 1 stream missed hold after two attempts (-194.5 ps at its best), and the correlator and the fine-timing engine contain leaves over 40,000 cells with no smaller size (Layout by unit) | `make pnr` |
@@ -125,7 +125,7 @@ are from the separate runs each row names.
 | Gate-level checks, one-stream netlist | from X, every control output known after reset, and one top-level test passes | reset check passes, on a netlist from before the FRAME queue change: every control output known in all 413 cycles checked, on the flow's 771,866-cell netlist with the PDK's cell models (Icarus build 213 s and 8.8 GB, run 412 s and 3.3 GB). `single_smoke` has no result, because its Verilator build was stopped after 47 minutes in the inline stage (known issues) | `make gates-reset`, `make gates-test GATES_JOBS=1` with `GATES_NETLIST` naming the netlist of `make synth SYN_PARAMS="NUM_STREAMS 1" SYN_VARIANT=base_s1` on commit e042b71 |
 | Simulation speed | | 10,000 to 19,000 cycles/s a run with five runs side by side on a loaded 8-core machine | `make -C dv/tb test` (`build/tb/results.txt`) |
 | Target run time | | `target_sui3` and `target_mobile`, 40 parts (8,000 frames) each, in about 82 minutes each with 3 jobs, and `target_nodrop` 10 parts in about 23 minutes with 2 jobs, all three side by side with a synthesis and a layout on the shared 8-core machine (commit e042b71) | `dv/tb/targets.sh` |
-| CI time | half an hour | 23 minutes for release 1.0, not measured on this tree | `.ci/run` |
+| CI time | half an hour | 46 minutes for `.ci/run` on a clean clone of this tree, on the shared machine while a layout ran | `.ci/run` |
 
 ### Synthesis by unit
 
