@@ -797,10 +797,12 @@ Bits        Field
 
 The output buffer holds whole records. When the sink has stalled and a
 SYMBOL record would not fit, the record is dropped whole and counted in
-``DROPPED``. With ``tready`` high every cycle is a beat boundary and no two
-FRAME headers share a release cycle, because their last section-B samples
-arrived in different cycles. A FRAME that is not late and is accepted by
-the sink after its release cycle is counted in ``STALLED``.
+``DROPPED``. A cycle is a *beat boundary* when ``m_axis_tvalid`` was low,
+or a beat was taken, in the cycle before. With ``tready`` high every cycle
+is a beat boundary and no two FRAME headers share a release cycle, because
+their last section-B samples arrived in different cycles. A FRAME that is
+not late and is accepted by the sink after its release cycle is counted in
+``STALLED``.
 
 A stream can be decided again before its FRAME has left, and its FRAMEs
 then wait in the order of their decisions, which is also their release
@@ -821,20 +823,20 @@ takes its place. The lost FRAME's frame sends no SYMBOL record, because its
 symbol windows wait for its FRAME and the newer decision drops them. The
 ``frame`` field still counts it.
 
-A FRAME *becomes due* in its release cycle. It becomes due later in two
-cases: a late FRAME whose release cycle has passed when it is decided
-becomes due two cycles after its decision, and a FRAME that reaches the
-front of its stream's FRAMEs after its release cycle becomes due two
-cycles after the FRAME ahead of it is first shown on ``m_axis``, or three
-cycles after that one is discarded as stale. No FRAME is shown before it is
-due. Of the FRAMEs that are due, the one that became due first is shown
-first, and among those that became due in the same cycle the lower stream.
-A FRAME whose stream still has an earlier record in the buffer or on the
-bus is passed over until that record has left. So with the sink stalled,
-held FRAMEs leave in release order unless a FRAME reached the front of its
-stream after its release cycle. A release cycle more than 26,400 cycles
-ahead cannot occur, so a FRAME counts as due unless its release cycle lies
-1 to 26,400 cycles ahead, modulo 2^20. A FRAME that
+A FRAME *becomes due* in the latest of its release cycle, two cycles
+after its decision and, for a FRAME decided while others of its stream
+wait, two cycles after the FRAME ahead of it is first shown on ``m_axis``
+or three cycles after that one is discarded as stale. No FRAME is shown
+before it is due. A FRAME whose stream still has an earlier SYMBOL record
+in the buffer or on the bus is passed over until two cycles after the last
+beat of that record is taken, and then keeps its place among the due
+FRAMEs. At each beat boundary the due FRAME that is not passed over and
+became due first, or of those that became due in the same cycle the one
+of the lower stream, is shown ahead of any SYMBOL beat. So with the sink
+stalled, held FRAMEs leave in release order unless a FRAME became due
+after its release cycle or was passed over. A release cycle more than
+26,400 cycles ahead cannot occur, so a FRAME counts as due unless its
+release cycle lies 1 to 26,400 cycles ahead, modulo 2^20. A FRAME that
 waits more than 2^20 - 26,400 cycles behind others of its stream can
 therefore be held up to 26,400 cycles longer. The window reader matches a
 departing FRAME with its frame by the 16-bit ``frame`` field, so this
@@ -976,15 +978,20 @@ Each stream has a 4-bit epoch that steps when the stream is restarted or
 disabled. Jobs, windows, FFT and estimator tokens, posted requests and
 records carry the epoch they were made in, and an item found with an old
 epoch is discarded where it is found and counted in ``STALE``. No work of an
-old frame reaches a new one.
+old frame reaches a new one. A SYMBOL record is compared with the epoch as
+it enters the output buffer, so a record already in the buffer when a
+restart or disable acts still leaves and counts in ``SYMBOLS``.
 
 A restart (a one in RESTART, or enabling a disabled stream) is taken in
 the stream's first slot after the write completes and acts 24 cycles after
 that slot. It steps the epoch, enters SEARCH with the programmed
 configuration and clears the stream's correlator. From then on STATE shows
 the new state and epoch, and an item of the old epoch is discarded where
-it is found. A FRAME of the old epoch that is due up to 24 cycles after the
-slot still leaves. A restart of a disabled stream steps its epoch and
+it is found. A FRAME of the old epoch first shown on ``m_axis`` no later
+than the cycle in which the restart acts still leaves, and one still
+waiting in that cycle is discarded. With the sink ready, that is a FRAME
+due up to 24 cycles after the slot, unless a record ahead of it holds it
+back. A restart of a disabled stream steps its epoch and
 leaves it in IDLE. The other streams run on untouched, and the stream's counters
 keep counting. A preamble whose first sample is the first sample the
 stream processes after the restart is found like any other. A restart in
@@ -1001,8 +1008,9 @@ and samples that its slot pops from then on are counted in ``FLUSHED``.
 Software must not step one stream's epoch (by restarts, disables and
 enables together) more than 15 times within any 26,400 cycles
 (``DECISION_LATENCY``), or within a FRAME's wait while the sink stalls. A
-FRAME header can wait that long for its release and is compared with the
-epoch only when it is taken, so a 16th step would
+FRAME header can wait that long for its release, and one queued behind
+another FRAME of its stream is compared with the epoch only when it
+reaches the front, so a 16th step would
 bring its old epoch value round and the header would pass as current. The
 block does not check this rate.
 
@@ -1029,7 +1037,7 @@ counter access of stream ``s >= NUM_STREAMS``   ``pslverr`` with no wait states
 register write and the stream entering search   the copy takes the old value; the write applies at the next search
 restart and a queued job of the stream          the job is discarded when taken (``STALE``), no decision
 restart and a decision in flight                the decision is discarded (``STALE``), the stream stays in SEARCH
-restart and windows, tokens or records          each is discarded where found (``STALE``)
+restart and windows, tokens or records          each is discarded where found (``STALE``), but a SYMBOL record already in the output buffer leaves
 restart and RESTART again in the same round     one restart
 slip and a window being read                    the slip applies to the next window not yet started
 a frame found while another has windows due     the earlier frame's windows not yet started are dropped
@@ -1037,7 +1045,7 @@ slip or search sample of a replaced frame       no effect on the new frame, not 
 switch to SEARCH and a plateau start together   PLATEAU
 table write or BUILD while not IDLE             ``pslverr``, no effect
 BUILD while a build runs                        not IDLE, so ``pslverr``
-a FRAME decided while its stream's FRAMEs wait  waits behind them, leaves at its own release cycle
+a FRAME decided while its stream's FRAMEs wait  waits behind them and becomes due as Output records says
 a FRAME decided while four of its stream wait   replaces the newest, which counts in ``DROPPED``
 FRAMEs due together (stalled sink)              in the order they became due, then the lower stream
 =============================================== ===========================================================

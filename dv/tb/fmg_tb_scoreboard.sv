@@ -914,9 +914,10 @@ module fmg_tb_scoreboard
     end
   endfunction
 
-  // Cycles in which a FRAME became due: its release cycle, or two cycles after the
-  // FRAME of its stream ahead of it was first shown when it reached the front after
-  // its release. Whether a FRAME shown in the release cycle itself is ahead is open.
+  // Bounds on the cycle in which a FRAME became due: its release cycle, or two cycles
+  // after the FRAME of its stream ahead of it was first shown, when that was after the
+  // release cycle (due_low) or in it (due_high). The specification gives the later of
+  // the two, so due_low is up to two cycles early and due_high up to one.
   function automatic longint unsigned due_low(int unsigned stream, int unsigned record);
     longint unsigned shown = previous_frame_shown(stream, record);
     return shown != 0 && shown > frame_due[stream][record] ? shown + 2 : frame_due[stream][record];

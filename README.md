@@ -298,16 +298,18 @@ test: the failing tests stay in the suite.
 - History retention keeps 8 samples of margin for the 32nd aligned job at
   the 310-cycle job budget (13 at the measured 304 cycles), at S = 32,
   E = 48, a 1/4 prefix and 11 Msps.
-- The full design meets 425 MHz at synthesis (+164.1 ps), but its worst
-  hold slack before layout is -2.0 ps, on flops that drive a macro's write
-  data directly in the engine, the correlator, the CFO unit and the
-  ingress. The ingress and CFO layouts repair that case, the CFO's on an
-  older commit, and the engine and the correlator have not been laid out.
-  `make synth` of the full design took 2 hours 4 minutes on the loaded
-  machine, with a peak of 3.1 GB. The one-stream build meets the clock at
-  synthesis by only +1.8 ps, on a path from the engine's buffer select
-  through a chain of ten fan-out buffers into the history's macro address,
-  so its layout may not close without a change there.
+- The full design met 425 MHz at synthesis (+164.1 ps) before the FRAME
+  queue change of the output buffer and window reader, which has not been
+  synthesized. Its worst hold slack before layout was -2.0 ps, on flops
+  that drive a macro's write data directly in the engine, the correlator,
+  the CFO unit and the ingress. The ingress and CFO layouts repair that
+  case, the CFO's on an older commit, and the engine and the correlator
+  have not been laid out. `make synth` of the full design took 2 hours 4
+  minutes on the loaded machine, with a peak of 3.1 GB. The one-stream
+  build, also synthesized before the change, met the clock by only +1.8
+  ps, on a path from the engine's buffer select through a chain of ten
+  fan-out buffers into the history's macro address, so its layout may not
+  close without a change there.
 - A stream does not search from a plateau's first sample to its decision
   (about 900 samples at 11 Msps with a full job queue). After a tracked
   frame it searches again from the search sample `w + 320 + CP`, so a
@@ -380,7 +382,7 @@ test: the failing tests stay in the suite.
   decision or a backlog of aligned FRAMEs a slip from a window read back
   to back can reach another window than the model's. Only the one-sample
   window tolerance covers this outside the exact-window tests.
-- The model and the scoreboard lag four rules of the specification. The
+- The model and the scoreboard lag five rules of the specification. The
   model still takes a window's read as its 256 cycles at the FFT and a
   slip's posting as 900 to 1,100 cycles after the read starts, where the
   block copies a window in 69 to 261 cycles and posts the slip 955 to 1,150
@@ -393,7 +395,11 @@ test: the failing tests stay in the suite.
   magnitude of the complex difference. It still turns the model by
   `(f - 1/2) / 128` rather than the best value in the interval, and it
   neither scales carriers beyond 1.5 in magnitude nor holds saturated ones
-  to 5%.
+  to 5%. For a FRAME behind another of its stream it takes the release
+  cycle as the due cycle when the FRAME ahead was first shown in the
+  release cycle or the cycle before, where the specification counts two
+  cycles from that showing, so its check that no FRAME is shown early is
+  up to two cycles loose there.
 - The FRAME queue has two stated limits that no test reaches. A FRAME
   that waits more than 2^20 - 26,400 cycles behind others of its stream
   can be held up to 26,400 cycles longer, and the window reader matches a
