@@ -411,6 +411,23 @@ test: the failing tests stay in the suite.
   of a record drop, which only the output buffer unit test drives. With
   `tready` high the `queue_*` tests reach two waiting FRAMEs of a stream,
   not the three that the specification allows.
+- A FRAME can leave ahead of a SYMBOL record of its stream's previous
+  frame, where the specification says it leaves only after every earlier
+  record of its stream. The output buffer holds a FRAME back only for
+  records already in its buffer, so a record whose window read started
+  just before the next frame's decision, and which is still in the FFT,
+  the estimator or the equalizer, follows that frame's FRAME when the
+  FRAME falls due soon after its decision, as a late one does. A probe run
+  on the one-stream build, which is not in the suite, showed it: one stream
+  at 0.5 Msps, a 1/32 prefix, SYMBOLS 12, no noise, seed 5000 of the case
+  generator, and two bursts of the preamble, the FCH and two symbols, the
+  second starting 476 samples after the first ends, so that a symbol
+  window of the first frame ends on the sample that posts the second
+  frame's job. Symbol 6 of frame 0 left after frame 1's FRAME. With the
+  second burst one sample later that window ends two samples earlier, and
+  the order held. Holding a FRAME for records from their window's launch
+  would change the output buffer's interface with the window reader and
+  has not been done.
 - Pilot drift is tracked, without noise, below 0.227 sample a symbol (710
   ppm at a 1/4 prefix, 861 ppm at 1/32). Noise narrows it.
 - The FFT's output value is undefined while `out_valid` is low, because the
