@@ -726,6 +726,23 @@ release cycle takes its place behind the headers already due. A head waits
 while any earlier record of its own stream is still in the buffer or on
 the bus, and due heads of other streams pass it meanwhile.
 
+A record still in the FFT, the estimator or the equalizer cannot hold a
+head back, because the buffer does not know of it yet. A window of a
+replaced frame may start just before the new decision, and the new FRAME,
+if it is late, falls due two cycles after the decision, long before the
+record arrives (its header reaches the buffer up to about 1,200 cycles after
+the window's launch). So the buffer keeps, for each stream, the frame tag
+of the latest FRAME it has loaded into the output register, and discards a
+record header whose tag differs or that arrives in the cycle in which a
+FRAME of its stream is loaded. Holding the FRAME back instead would need a
+count of records from each window's launch, taken down wherever a window
+or record is lost on the way, and it would move a FRAME by up to a
+record's flight. Two bits are enough. A window is launched only after its
+own FRAME has left and while its frame is still the stream's current one.
+Found decisions of a stream lie at least about 9,000 cycles apart, so of
+the later frames only the next one can have its FRAME shown before the
+record arrives.
+
 A header that arrives while four of its stream wait overwrites the newest
 queued word, and that FRAME counts in ``DROPPED``. The count bus has one
 ``DROPPED`` entry, and a record dropped at its header can take it in the

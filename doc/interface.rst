@@ -251,7 +251,9 @@ Every found decision replaces the stream's earlier frame, whatever state
 the detection started in. Windows of the earlier frame that have not been
 started when the decision arrives are dropped without being counted, and a
 window already started is read to its end, so how many SYMBOL records the
-earlier frame still sends is free. The new frame's section-B window and
+earlier frame still sends is free. A record of such a window that reaches
+the output buffer after the new frame's FRAME has been shown is discarded
+there (Output records). The new frame's section-B window and
 symbols follow. A frame's prefix, BACKOFF, symbol count and CFO are fixed
 by its decision, so a working set copied later does not change its
 windows.
@@ -751,6 +753,14 @@ stream, and it leaves only after every earlier record of its own stream.
 The beats of a SYMBOL record are consecutive, apart from FRAME headers of
 other streams placed between them.
 
+A SYMBOL record of a frame therefore never follows the FRAME of a later
+frame of its stream. A record whose header reaches the output buffer in
+cycle ``t`` is discarded whole at its header when the FRAME of a later frame
+of its stream is first shown on ``m_axis`` in cycle ``t + 1`` or before. Such
+a record can only come from a window that had started when the later frame
+was decided. It counts in no counter, like that frame's windows that had
+not started.
+
 FRAME header (``tuser = 0``):
 
 =========== ====== =============================================================
@@ -932,7 +942,7 @@ c     Name         Counts
 3     FRAMES       FRAME records sent on the output
 4     FALSE        false detections (plateau too long, metric below THR128)
 5     SYMBOLS      SYMBOL records sent on the output
-6     DROPPED      records dropped by the output buffer (FRAME or SYMBOL)
+6     DROPPED      records dropped by the output buffer for lack of room (FRAME or SYMBOL)
 7     EVICTED      windows overwritten before they were read
 8     LATE         decisions released late
 9     STALLED      FRAMEs held back by the sink
@@ -964,9 +974,10 @@ cycles after the drain and takes 30 wait states.
 
 FRAMES and SYMBOLS count what left the block. A FRAME counts when its
 header beat is accepted by the sink, and a SYMBOL record when its last data
-beat is. A record that the output buffer drops counts in ``DROPPED``
-only, and a FRAME header or SYMBOL record that a restart discards counts in
-``STALE`` only, so for every stream the records seen on ``m_axis`` since
+beat is. A record that the output buffer drops for lack of room counts in
+``DROPPED`` only, a FRAME header or SYMBOL record that a restart discards
+counts in ``STALE`` only, and a SYMBOL record discarded behind a later
+frame's FRAME counts nowhere, so for every stream the records seen on ``m_axis`` since
 the counters were last cleared equal ``FRAMES`` and ``SYMBOLS`` exactly once
 the output is idle. Note that the ``frame`` field of a FRAME header counts
 found frames, so it also steps for a FRAME that a restart discarded.
@@ -1041,6 +1052,7 @@ restart and windows, tokens or records          each is discarded where found (`
 restart and RESTART again in the same round     one restart
 slip and a window being read                    the slip applies to the next window not yet started
 a frame found while another has windows due     the earlier frame's windows not yet started are dropped
+record of a replaced frame and the new FRAME     discarded at its header if the FRAME is first shown by the cycle after the header reaches the output buffer, not counted
 slip or search sample of a replaced frame       no effect on the new frame, not counted
 switch to SEARCH and a plateau start together   PLATEAU
 table write or BUILD while not IDLE             ``pslverr``, no effect
