@@ -734,7 +734,8 @@ record arrives (its header reaches the buffer up to about 1,200 cycles after
 the window's launch). So the buffer keeps, for each stream, the frame tag
 of the latest FRAME it has loaded into the output register, and discards a
 record header whose tag differs or that arrives in the cycle in which a
-FRAME of its stream is loaded. Holding the FRAME back instead would need a
+FRAME of its stream is loaded. Its data beats are dropped with it, as for
+a record dropped for room, and nothing goes on the count bus. Holding the FRAME back instead would need a
 count of records from each window's launch, taken down wherever a window
 or record is lost on the way, and it would move a FRAME by up to a
 record's flight. Two bits are enough. A window is launched only after its

@@ -251,9 +251,9 @@ Every found decision replaces the stream's earlier frame, whatever state
 the detection started in. Windows of the earlier frame that have not been
 started when the decision arrives are dropped without being counted, and a
 window already started is read to its end, so how many SYMBOL records the
-earlier frame still sends is free. A record of such a window that reaches
-the output buffer after the new frame's FRAME has been shown is discarded
-there (Output records). The new frame's section-B window and
+earlier frame still sends is free. A record of such a window whose header
+reaches the output buffer no earlier than the cycle before the new frame's
+FRAME is first shown is discarded there (Output records). The new frame's section-B window and
 symbols follow. A frame's prefix, BACKOFF, symbol count and CFO are fixed
 by its decision, so a working set copied later does not change its
 windows.
@@ -266,7 +266,7 @@ The earlier frame's search sample does not close the new frame, so it
 cannot take the stream from TRACK to SEARCH while the new frame is read,
 even when that sample comes after the new frame was found. For example, a
 frame whose last symbol window was started just before the decision of a
-newer frame still sends that SYMBOL record (it is optional, see below), and
+newer frame may still send that SYMBOL record (it is optional, see below), and
 if the window calls a slip, the new frame's windows stay where its decision
 put them.
 
@@ -755,11 +755,18 @@ other streams placed between them.
 
 A SYMBOL record of a frame therefore never follows the FRAME of a later
 frame of its stream. A record whose header reaches the output buffer in
-cycle ``t`` is discarded whole at its header when the FRAME of a later frame
-of its stream is first shown on ``m_axis`` in cycle ``t + 1`` or before. Such
-a record can only come from a window that had started when the later frame
-was decided. It counts in no counter, like that frame's windows that had
-not started.
+cycle ``t`` is discarded whole, header and data beats, when the FRAME of a
+later frame of its stream is first shown on ``m_axis`` in cycle ``t + 1`` or
+before. Such a record can only come from a window that had started when
+the later frame's decision reached the window reader. It counts in no
+counter, like that frame's windows that had not started. A record kept at
+its header in cycle ``t`` holds back every FRAME of its stream not shown by
+cycle ``t + 1``.
+
+The output buffer decides at the header in this order: a record of an old
+epoch is discarded and counted in ``STALE``, then a record behind a later
+frame's FRAME is discarded without a count, and then a record that would
+not fit is dropped and counted in ``DROPPED``.
 
 FRAME header (``tuser = 0``):
 
@@ -1053,6 +1060,8 @@ restart and RESTART again in the same round     one restart
 slip and a window being read                    the slip applies to the next window not yet started
 a frame found while another has windows due     the earlier frame's windows not yet started are dropped
 record of a replaced frame and the new FRAME     discarded at its header if the FRAME is first shown by the cycle after the header reaches the output buffer, not counted
+that record, of an old epoch                    ``STALE``
+that record, with no room for it                discarded without a count, not ``DROPPED``
 slip or search sample of a replaced frame       no effect on the new frame, not counted
 switch to SEARCH and a plateau start together   PLATEAU
 table write or BUILD while not IDLE             ``pslverr``, no effect
@@ -1206,9 +1215,14 @@ adds 2 to the count above.
 
 A SYMBOL record of a frame that a later decision replaced is optional when
 the model finds its window not started by that decision (the FRAME has not
-left or the window's last sample has not arrived). The block may send it or
-not, and when it does, only its window time and order are checked, because
-the window can be equalized with the new frame's estimate.
+left or the window's last sample has not arrived), or when its header may
+reach the output buffer in or after the cycle before the new frame's FRAME
+can first be shown. For that the model takes the latest read start it
+allows plus 1,180 cycles, against the later of the new FRAME's release
+cycle and the arrival of its posting sample. The block may send such a
+record or not, and when it does, only its window time and order are
+checked, because the window can be equalized with the new frame's
+estimate.
 
 The ``low`` bit is ambiguous when ``|M(d_pk) - 2 THR128|`` is at most
 2^-10 of ``2 THR128`` (``M`` and ``THR128`` on the same scale). The metric
