@@ -1,11 +1,12 @@
 // Output buffer and AXI4-Stream master
 //
 // SYMBOL records from the equalizer are kept whole in a RAM FIFO, or dropped
-// whole at their header when they are stale or would not fit. FRAME headers
-// wait in a head slot per stream, with up to three more of the stream queued
-// behind it in a RAM, and the head takes the next beat boundary once it is
-// due, even inside a record of another stream. An age matrix over the head
-// slots orders them by the cycle in which they fell due, then by stream.
+// whole at their header when they are stale, belong to an older frame than
+// the last FRAME of their stream put on the bus, or would not fit. FRAME
+// headers wait in a head slot per stream, with up to three more of the stream
+// queued behind it in a RAM, and the head takes the next beat boundary once
+// it is due, even inside a record of another stream. An age matrix over the
+// head slots orders them by the cycle in which they fell due, then by stream.
 module fmg_out_buf
   import fmg_pkg::*;
 #(
@@ -67,7 +68,18 @@ module fmg_out_buf
   logic record_header;
   logic record_stale;
   logic record_full;
+  // Only the frame count is taken from a SYMBOL header
+  /* verilator lint_off UNUSEDSIGNAL */
+  symbol_header_t record_symbol_header;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_STREAMS-1:0] record_stream;
+  logic record_tag_differs;
+  logic record_frame_loading;
+  logic record_behind;
+  logic record_room;
+  logic record_keep;
   logic fifo_write;
+  logic fifo_ram_write;
   logic fifo_read;
   record_beat_t fifo_read_data;
   logic fifo_read_pending_q;
@@ -84,6 +96,9 @@ module fmg_out_buf
   logic [RECORDS_W-1:0] records_q[NUM_STREAMS];
   logic [NUM_STREAMS-1:0] record_added;
   logic [NUM_STREAMS-1:0] record_removed;
+
+  // Tag of the latest FRAME loaded per stream
+  frame_tag_t frame_tag_q[NUM_STREAMS];
 
   // Head slots, one per stream
   logic [NUM_STREAMS-1:0] pending_q;
@@ -163,15 +178,33 @@ module fmg_out_buf
   assign record_header = chan_out_valid && (chan_out_beat.kind == REC_SYMBOL);
   assign record_stale = chan_out_beat.epoch != sched_all_epoch[chan_out_beat.stream];
   assign record_full = fifo_count_q > FIFO_COUNT_W'(FIFO_DEPTH - RECORD_BEATS);
-  assign fifo_write    = chan_out_valid && (record_header ? (!record_stale && !record_full)
-                                                          : accepting_q);
+  assign record_symbol_header = chan_out_beat.data;
+  assign record_tag_differs = record_symbol_header.frame_count[FRAME_TAG_W-1:0]
+      != frame_tag_q[SCAN_W'(chan_out_beat.stream)];
+
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_record_stream
+    assign record_stream[s] = chan_out_beat.stream == STREAM_W'(s);
+  end
+
+  // The FRAME loaded in this cycle is known late, so its term is taken from
+  // the one-hot winner and applied last
+  assign record_frame_loading = load && ((winner & record_stream) != '0);
+  assign record_behind = record_tag_differs || record_frame_loading;
+  assign record_room = !record_stale && !record_tag_differs && !record_full;
+  assign record_keep = record_room && !record_frame_loading;
+  assign fifo_write = chan_out_valid && (record_header ? record_keep : accepting_q);
+
+  // The RAM also takes a header dropped as stale or behind a FRAME, into the
+  // free word at the write pointer. That keeps the late FRAME term off the
+  // RAM enable.
+  assign fifo_ram_write = chan_out_valid && (record_header ? !record_full : accepting_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       accepting_q <= 1'b0;
     end else if (chan_out_valid) begin
       if (record_header) begin
-        accepting_q <= !record_stale && !record_full;
+        accepting_q <= record_keep;
       end else if (chan_out_beat.last) begin
         accepting_q <= 1'b0;
       end
@@ -186,7 +219,7 @@ module fmg_out_buf
       .read_enable  (fifo_read),
       .read_address (read_pointer_q),
       .read_data    (fifo_read_data),
-      .write_enable (fifo_write),
+      .write_enable (fifo_ram_write),
       .write_address(write_pointer_q),
       .write_data   (chan_out_beat)
   );
@@ -475,9 +508,11 @@ module fmg_out_buf
           frame: out_frame_header.frame_count
       };
 
-  // Record counts per stream
+  // Record counts and frame tags per stream. A stream takes its own winner
+  // bit for the loaded FRAME, which is shorter than the shared term.
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_records
-    assign record_added[s] = fifo_write && record_header && (chan_out_beat.stream == STREAM_W'(s));
+    assign record_added[s] = record_header && record_stream[s] && record_room
+        && !(load && winner[s]);
     assign record_removed[s] = data_last_accepted && (m_axis_tid == STREAM_W'(s));
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -487,12 +522,20 @@ module fmg_out_buf
         records_q[s] <= record_added[s] ? records_q[s] + 1'b1 : records_q[s] - 1'b1;
       end
     end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        frame_tag_q[s] <= '0;
+      end else if (load && winner[s]) begin
+        frame_tag_q[s] <= header_q[s].header.frame_count[FRAME_TAG_W-1:0];
+      end
+    end
   end
 
   // A FRAME lost to a full queue waits a cycle when a record drop takes the
   // DROPPED entry. Record headers are 101 beats apart and FRAME headers two
   // cycles, so the held event never meets another.
-  assign record_drop = record_header && !record_stale && record_full;
+  assign record_drop = record_header && !record_stale && !record_behind && record_full;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

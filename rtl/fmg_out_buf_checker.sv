@@ -16,13 +16,17 @@ module fmg_out_buf_checker
     input logic          [        CYCLE_W-1:0] sched_all_cycle,
     input logic                                ft_out_header_valid,
     input header_entry_t                       ft_out_header,
+    input logic                                chan_out_valid,
+    input record_beat_t                        chan_out_beat,
     input logic                                m_axis_tvalid,
     input logic                                m_axis_tready,
     input logic          [     OUT_DATA_W-1:0] m_axis_tdata,
     input logic          [       STREAM_W-1:0] m_axis_tid,
     input record_e                             m_axis_tuser,
     input logic                                m_axis_tlast,
+    input logic                                record_stale,
     input logic                                fifo_write,
+    input logic                                fifo_ram_write,
     input logic                                fifo_read,
     input logic          [   FIFO_COUNT_W-1:0] fifo_count_q,
     input logic          [                1:0] prefetch_count_q,
@@ -43,7 +47,8 @@ module fmg_out_buf_checker
     input logic          [QUEUE_ADDRESS_W-1:0] queue_write_address,
     input logic                                record_drop,
     input logic                                dropped_held_q,
-    input logic          [        CYCLE_W-1:0] out_release_q
+    input logic          [        CYCLE_W-1:0] out_release_q,
+    input count_bus_t                          out_regs_count
 );
 
   // FRAMEs of a stream that wait at once, the head and the queue
@@ -114,6 +119,11 @@ module fmg_out_buf_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       fifo_write |-> fifo_count_q < FIFO_COUNT_W'(FIFO_DEPTH) || fifo_read)
   else $error("out_buf: record FIFO overflow");
+
+  a_fifo_ram_write_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fifo_ram_write && !fifo_write |-> fifo_count_q < FIFO_COUNT_W'(FIFO_DEPTH))
+  else $error("out_buf: dropped header written over a queued beat");
 
   a_fifo_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_read |-> fifo_count_q != '0)
@@ -264,6 +274,120 @@ module fmg_out_buf_checker
     else $error("out_buf: FRAME queue of stream %0d read while empty", s);
   end
 
+  // Latest FRAME shown per stream. A record header that arrives in cycle t is
+  // judged in t + 1, because a FRAME first shown then also drops it.
+  localparam int unsigned RECORD_BEATS = NUM_USED / 2 + 1;
+
+  frame_header_t                    shown_frame_header;
+  symbol_header_t                   arriving_header;
+  logic                             arriving;
+  logic                             arriving_room;
+  logic                             arriving_counted;
+  logic                             arrival_q;
+  logic           [     SCAN_W-1:0] arriving_stream;
+  logic           [     SCAN_W-1:0] arrival_stream_q;
+  logic                             arrival_seen_q;
+  logic                             arrival_differs_q;
+  logic                             arrival_room_q;
+  logic                             arrival_written_q;
+  logic                             arrival_counted_q;
+  logic           [NUM_STREAMS-1:0] frame_first_shown;
+  logic           [NUM_STREAMS-1:0] frame_seen_q;
+  frame_tag_t                       frame_tag_q        [NUM_STREAMS];
+  frame_tag_t                       current_tag        [NUM_STREAMS];
+  logic                             arrival_behind;
+  logic                             discarding_q;
+
+  assign shown_frame_header = m_axis_tdata;
+  assign arriving_header = chan_out_beat.data;
+  assign arriving_stream = SCAN_W'(chan_out_beat.stream);
+  assign arriving = chan_out_valid && chan_out_beat.kind == REC_SYMBOL && !record_stale;
+  assign arriving_room = fifo_count_q <= FIFO_COUNT_W'(FIFO_DEPTH - RECORD_BEATS);
+
+  // Events on the count bus that no FRAME head accounts for
+  assign arriving_counted = record_drop
+      || (out_regs_count[CNT_DROPPED].valid && !arrival_overflow && !dropped_held_q)
+      || (out_regs_count[CNT_STALE].valid && !scan_drop);
+
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_tag
+    logic frame_shown;
+
+    assign frame_shown = m_axis_tvalid && m_axis_tuser == REC_FRAME && m_axis_tid == STREAM_W'(s);
+    assign frame_first_shown[s] = frame_shown && !shown_held_q;
+    assign current_tag[s] = frame_shown ? shown_frame_header.frame_count[FRAME_TAG_W-1:0]
+                                        : frame_tag_q[s];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        frame_seen_q[s] <= 1'b0;
+        frame_tag_q[s]  <= '0;
+      end else if (frame_shown) begin
+        frame_seen_q[s] <= 1'b1;
+        frame_tag_q[s]  <= current_tag[s];
+      end
+    end
+
+    a_symbol_frame_tag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_axis_tvalid && m_axis_tuser == REC_SYMBOL && m_axis_tid == STREAM_W'(s)
+        && frame_seen_q[s] |-> symbol_header.frame_count[FRAME_TAG_W-1:0] == frame_tag_q[s])
+    else $error("out_buf: SYMBOL record of stream %0d not of its latest FRAME's frame", s);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrival_q <= 1'b0;
+    end else begin
+      arrival_q <= arriving;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arriving) begin
+      arrival_stream_q <= arriving_stream;
+      arrival_seen_q <= frame_seen_q[arriving_stream] || frame_first_shown[arriving_stream];
+      arrival_differs_q <= arriving_header.frame_count[FRAME_TAG_W-1:0]
+          != current_tag[arriving_stream];
+      arrival_room_q <= arriving_room;
+      arrival_written_q <= fifo_write;
+      arrival_counted_q <= arriving_counted;
+    end
+  end
+
+  assign arrival_behind = arrival_q && arrival_seen_q
+      && (arrival_differs_q || frame_first_shown[arrival_stream_q]);
+
+  a_behind_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) arrival_behind |-> !arrival_written_q)
+  else $error("out_buf: record of stream %0d kept behind a later FRAME", arrival_stream_q);
+
+  a_behind_not_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) arrival_behind |-> !arrival_counted_q)
+  else $error("out_buf: record of stream %0d dropped behind a FRAME was counted", arrival_stream_q);
+
+  a_record_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arrival_q && arrival_seen_q && !arrival_behind && arrival_room_q |-> arrival_written_q)
+  else
+    $error("out_buf: record of stream %0d dropped with room and no later FRAME", arrival_stream_q);
+
+  // Data beats of a record dropped behind a FRAME stay out of the FIFO
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      discarding_q <= 1'b0;
+    end else if (arrival_behind) begin
+      discarding_q <= !(chan_out_valid && chan_out_beat.last);
+    end else if (chan_out_valid && chan_out_beat.last) begin
+      discarding_q <= 1'b0;
+    end
+  end
+
+  a_behind_data_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (arrival_behind || discarding_q) && chan_out_valid && chan_out_beat.kind == REC_DATA
+      |-> !fifo_write)
+  else $error("out_buf: data beat of a record dropped behind a FRAME was written");
+
 endmodule
 
 bind fmg_out_buf fmg_out_buf_checker #(
@@ -281,13 +405,17 @@ bind fmg_out_buf fmg_out_buf_checker #(
     .sched_all_cycle    (sched_all_cycle),
     .ft_out_header_valid(ft_out_header_valid),
     .ft_out_header      (ft_out_header),
+    .chan_out_valid     (chan_out_valid),
+    .chan_out_beat      (chan_out_beat),
     .m_axis_tvalid      (m_axis_tvalid),
     .m_axis_tready      (m_axis_tready),
     .m_axis_tdata       (m_axis_tdata),
     .m_axis_tid         (m_axis_tid),
     .m_axis_tuser       (m_axis_tuser),
     .m_axis_tlast       (m_axis_tlast),
+    .record_stale       (record_stale),
     .fifo_write         (fifo_write),
+    .fifo_ram_write     (fifo_ram_write),
     .fifo_read          (fifo_read),
     .fifo_count_q       (fifo_count_q),
     .prefetch_count_q   (prefetch_count_q),
@@ -308,5 +436,6 @@ bind fmg_out_buf fmg_out_buf_checker #(
     .queue_write_address(queue_write_address),
     .record_drop        (record_drop),
     .dropped_held_q     (dropped_held_q),
-    .out_release_q      (out_release_q)
+    .out_release_q      (out_release_q),
+    .out_regs_count     (out_regs_count)
 );
