@@ -29,7 +29,7 @@ Testbench                  Builds                  Covers
 ``tb_fmg_chan_est``        16 streams              estimate, equalizer and reliability against ``chan_vectors.py``, slips
 ``tb_fmg_chan_rotate``     fixed                   the rotation CORDIC bit-exact against ``rotate_vectors.py``
 ``tb_fmg_chan_pilot``      4 streams               ``busy`` to each done, one done a start, zero window, drift step against the angle
-``tb_fmg_out_buf``         32 streams              record FIFO, drops, FRAME release order, backpressure
+``tb_fmg_out_buf``         32 streams              record FIFO, drops, FRAME release order, backpressure, records of a replaced frame
 ``tb_fmg_regs``            1, 8, 32 streams        register map, access errors, counter drains and wait states, interrupts, preamble table
 ``tb_fmg_ram``             fixed                   both RAM wrappers built with the ASAP7 macros against their behavioural builds
 ========================== ======================= ==================================================================================

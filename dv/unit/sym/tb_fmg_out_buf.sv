@@ -9,14 +9,27 @@ module tb_fmg_out_buf;
   localparam int unsigned WATCHDOG_CYCLES = 40_000;
   localparam logic [CYCLE_W-1:0] FIRST_CYCLE = CYCLE_W'((1 << CYCLE_W) - 6000);
 
+  // Records of a stream that has shown no FRAME since reset carry frame
+  // count 0xfffc. Its low bits match the buffer's reset tag, and it differs
+  // from the first FRAME's count of 0, which the checker compares in full.
+  localparam int NO_FRAME = -4;
+
   typedef enum int {
     READY_HIGH,
     READY_LOW,
     READY_RANDOM
   } ready_mode_e;
 
+  // What a record meets at its header, unless its frame was replaced
+  typedef enum int {
+    FATE_KEEP,
+    FATE_NO_ROOM,
+    FATE_STALE
+  } record_fate_e;
+
   typedef struct {
     int                 stream;
+    int                 number;
     logic [CYCLE_W-1:0] release_cycle;
     bit                 late;
     int                 epoch;
@@ -34,14 +47,29 @@ module tb_fmg_out_buf;
   } frame_t;
 
   typedef struct {
-    int           stream;
-    record_beat_t beats[RECORD_BEATS];
+    int                 stream;
+    int                 frame;
+    record_fate_e       fate;
+    bit                 sent;
+    bit                 resolved;
+    bit                 replaced;
+    bit                 taken;
+    bit                 lost;
+    logic [CYCLE_W-1:0] arrival;
+    logic [CYCLE_W-1:0] finished;
+    record_beat_t       beats[RECORD_BEATS];
   } record_t;
 
   typedef struct {
     longint cycle;
     int     stream;
   } drop_event_t;
+
+  typedef struct {
+    longint   cycle;
+    counter_e counter;
+    int       stream;
+  } count_log_t;
 
   logic                                        clk;
   logic                                        rst_n;
@@ -63,7 +91,8 @@ module tb_fmg_out_buf;
 
   ready_mode_e                                 ready_mode = READY_HIGH;
   frame_t                                      frames                  [$];
-  record_t                                     expected                [$];
+  record_t                                     records                 [$];
+  int                                          expected                [$];
   int                                          errors = 0;
   longint                                      cycle = 0;
   int                                          dropped_expected = 0;
@@ -76,8 +105,10 @@ module tb_fmg_out_buf;
   int                                          symbols_counted = 0;
   int                                          frames_seen = 0;
   int                                          records_seen = 0;
+  int                                          replaced_records = 0;
   int                                          data_beat = -1;
-  record_t                                     current;
+  bit                                          unexpected = 1'b0;
+  int                                          current;
   bit                                          beat_new = 1'b1;
   logic          [   CYCLE_W-1:0]              last_frame_release;
   int                                          last_frame_stream = -1;
@@ -85,6 +116,7 @@ module tb_fmg_out_buf;
   bit                                          release_reset = 1'b0;
   int                                          accept_order            [$];
   drop_event_t                                 dropped_events          [$];
+  count_log_t                                  count_log               [$];
 
   fmg_out_buf #(
       .NUM_STREAMS(NUM_STREAMS)
@@ -107,6 +139,10 @@ module tb_fmg_out_buf;
       .out_regs_busy      (out_regs_busy),
       .out_regs_count     (out_regs_count)
   );
+
+  // Frame numbers per stream, as the frame field counts them
+  int found_frames[NUM_STREAMS];
+  int shown_frame [NUM_STREAMS];
 
   initial begin
     clk = 1'b0;
@@ -159,6 +195,8 @@ module tb_fmg_out_buf;
     frame_t frame;
     @(negedge clk);
     frame.stream = stream;
+    frame.number = found_frames[stream];
+    found_frames[stream]++;
     frame.release_cycle = sched_all_cycle + CYCLE_W'(lead);
     frame.late = late;
     frame.epoch = (epoch < 0) ? int'(sched_all_epoch[stream]) : epoch;
@@ -175,7 +213,7 @@ module tb_fmg_out_buf;
         cfo: CFO_W'($urandom),
         frac: 8'($urandom),
         quality: quality_t'($urandom),
-        frame_count: FRAME_COUNT_W'($urandom),
+        frame_count: FRAME_COUNT_W'(frame.number),
         epoch: EPOCH_W'(frame.epoch),
         far_lost: 1'b0,
         reserved: '0
@@ -195,10 +233,20 @@ module tb_fmg_out_buf;
     ft_out_header_valid = 1'b0;
   endtask
 
-  // One SYMBOL record, a beat every cycle or every other cycle
-  task automatic send_record(int stream, bit sparse, bit expect_accept, int epoch = -1);
+  // A SYMBOL record of the given frame, by default that of the stream's
+  // latest FRAME shown
+  function automatic int make_record(int stream, record_fate_e fate = FATE_KEEP, int epoch = -1,
+                                     int frame = -1);
     record_t record;
+    symbol_header_t symbol;
     record.stream = stream;
+    record.frame = (frame < 0) ? shown_frame[stream] : frame;
+    record.fate = fate;
+    record.sent = 1'b0;
+    record.resolved = 1'b0;
+    record.replaced = 1'b0;
+    record.taken = 1'b0;
+    record.lost = 1'b0;
     for (int b = 0; b < RECORD_BEATS; b++) begin
       record.beats[b] = '{
           stream: STREAM_W'(stream),
@@ -208,11 +256,23 @@ module tb_fmg_out_buf;
           data: {$urandom, $urandom, $urandom, $urandom}
       };
     end
-    if (expect_accept) expected.push_back(record);
+    symbol = symbol_header_t'(record.beats[0].data);
+    symbol.frame_count = FRAME_COUNT_W'(record.frame);
+    record.beats[0].data = symbol;
+    records.push_back(record);
+    return records.size() - 1;
+  endfunction
+
+  // Beats of a made record, one every cycle or every other cycle
+  task automatic drive_record(int index, bit sparse);
     for (int b = 0; b < RECORD_BEATS; b++) begin
       @(negedge clk);
+      if (b == 0) begin
+        records[index].sent = 1'b1;
+        records[index].arrival = sched_all_cycle;
+      end
       chan_out_valid = 1'b1;
-      chan_out_beat  = record.beats[b];
+      chan_out_beat  = records[index].beats[b];
       if (sparse && b != RECORD_BEATS - 1) begin
         @(negedge clk);
         chan_out_valid = 1'b0;
@@ -220,6 +280,17 @@ module tb_fmg_out_buf;
     end
     @(negedge clk);
     chan_out_valid = 1'b0;
+  endtask
+
+  task automatic send_record(int stream, bit sparse, record_fate_e fate = FATE_KEEP, int epoch = -1,
+                             int frame = -1);
+    drive_record(make_record(stream, fate, epoch, frame), sparse);
+  endtask
+
+  // Header of a made record reaching the buffer in the given cycle
+  task automatic drive_record_at(int index, logic [CYCLE_W-1:0] arrival);
+    do @(negedge clk); while (sched_all_cycle != arrival - 1'b1);
+    drive_record(index, 1'b0);
   endtask
 
   // Part of a record, cut off by a reset
@@ -248,7 +319,15 @@ module tb_fmg_out_buf;
     foreach (frames[i]) begin
       if (!frames[i].seen) frames[i].lost = 1'b1;
     end
+    foreach (records[i]) begin
+      if (!records[i].taken) records[i].lost = 1'b1;
+    end
+    foreach (found_frames[s]) begin
+      found_frames[s] = 0;
+      shown_frame[s]  = NO_FRAME;
+    end
     expected.delete();
+    unexpected    = 1'b0;
     data_beat     = -1;
     beat_new      = 1'b1;
     release_reset = 1'b1;
@@ -291,6 +370,13 @@ module tb_fmg_out_buf;
       if (m_axis_tvalid && m_axis_tuser == REC_FRAME && beat_new) begin
         note_frame_shown();
       end
+      foreach (records[i]) begin
+        if (records[i].sent && !records[i].resolved && !records[i].lost && cycle_offset(
+                sched_all_cycle, records[i].arrival
+            ) >= 1) begin
+          resolve_record(i);
+        end
+      end
       if (m_axis_tvalid && m_axis_tready) begin
         if (m_axis_tuser == REC_FRAME) begin
           note_frame_accepted();
@@ -307,6 +393,12 @@ module tb_fmg_out_buf;
         dropped_events.push_back('{cycle: cycle, stream: int'(out_regs_count[CNT_DROPPED].stream)
                                  });
       end
+      for (int c = 0; c < NUM_COUNTERS; c++) begin
+        if (out_regs_count[c].valid) begin
+          count_log.push_back('{cycle: cycle, counter: counter_e'(c),
+                              stream: int'(out_regs_count[c].stream)});
+        end
+      end
       if (out_regs_count[CNT_STALE].valid) stale_counted++;
       if (out_regs_count[CNT_STALLED].valid) stalled_counted++;
       if (out_regs_count[CNT_FRAMES].valid) frames_counted++;
@@ -314,11 +406,48 @@ module tb_fmg_out_buf;
     end
   end
 
+  // A record header that reached the buffer in cycle t is settled in cycle
+  // t + 1, once every FRAME first shown by then is known
+  task automatic resolve_record(int index);
+    record_t record;
+    record = records[index];
+    records[index].resolved = 1'b1;
+    if (record.fate == FATE_STALE) begin
+      stale_expected++;
+    end else if (shown_frame[record.stream] > record.frame) begin
+      records[index].replaced = 1'b1;
+      replaced_records++;
+    end else if (record.fate == FATE_NO_ROOM) begin
+      dropped_expected++;
+    end else begin
+      expected.push_back(index);
+    end
+  endtask
+
+  // Kept records of the stream that reached the buffer two or more cycles
+  // before the FRAME is shown must have left two cycles before it
+  task automatic check_records_ahead(int stream);
+    foreach (records[i]) begin
+      if (records[i].stream == stream && records[i].resolved && !records[i].lost
+          && !records[i].replaced && records[i].fate == FATE_KEEP
+          && cycle_offset(
+              sched_all_cycle, records[i].arrival
+          ) >= 2) begin
+        check(records[i].taken && cycle_offset(sched_all_cycle, records[i].finished) >= 2,
+              $sformatf("stream %0d FRAME shown ahead of its earlier record", stream));
+      end
+    end
+  endtask
+
   task automatic note_frame_shown();
     for (int i = 0; i < frames.size(); i++) begin
       if (!frames[i].seen && !frames[i].lost && frames[i].stream == int'(m_axis_tid)
           && !frames[i].expect_drop && !frames[i].overflowed) begin
         frames[i].shown = sched_all_cycle;
+        check_records_ahead(frames[i].stream);
+        if (frames[i].number > shown_frame[frames[i].stream]) begin
+          shown_frame[frames[i].stream] = frames[i].number;
+        end
         check(cycle_offset(sched_all_cycle, frames[i].release_cycle) >= 0, $sformatf(
               "stream %0d header %0d cycles before its release",
               frames[i].stream,
@@ -357,7 +486,9 @@ module tb_fmg_out_buf;
               && out_win_header_sent.frame == frames[i].header.frame_count,
             "header sent fields");
         if (!frames[i].late && sched_all_cycle != frames[i].release_cycle) stalled_expected++;
-        if (data_beat >= 0) check(current.stream != int'(m_axis_tid), "FRAME inside own record");
+        if (data_beat >= 0) begin
+          check(records[current].stream != int'(m_axis_tid), "FRAME inside own record");
+        end
         if (order_check && last_frame_stream >= 0) begin
           check(cycle_offset(frames[i].release_cycle, last_frame_release
                 ) > 0 || (frames[i].release_cycle == last_frame_release &&
@@ -373,26 +504,60 @@ module tb_fmg_out_buf;
   endtask
 
   task automatic note_data_beat();
+    if (unexpected) begin
+      unexpected = !m_axis_tlast;
+      return;
+    end
     if (data_beat < 0) begin
       if (expected.size() == 0) begin
-        check(0, "record beat nobody expected");
+        check(0, $sformatf(
+              "record of stream %0d frame %0d nobody expected",
+              m_axis_tid,
+              m_axis_tdata[FRAME_COUNT_W-1:0]
+              ));
+        unexpected = !m_axis_tlast;
         return;
       end
       current   = expected.pop_front();
       data_beat = 0;
+      check(records[current].frame >= shown_frame[records[current].stream], $sformatf(
+            "stream %0d record of frame %0d after the FRAME of frame %0d",
+            records[current].stream,
+            records[current].frame,
+            shown_frame[records[current].stream]
+            ));
     end
     check(
-        m_axis_tdata == current.beats[data_beat].data
-          && m_axis_tid == STREAM_W'(current.stream)
-          && m_axis_tuser == current.beats[data_beat].kind
-          && m_axis_tlast == current.beats[data_beat].last,
-        $sformatf("record of stream %0d beat %0d", current.stream, data_beat));
+        m_axis_tdata == records[current].beats[data_beat].data
+          && m_axis_tid == STREAM_W'(records[current].stream)
+          && m_axis_tuser == records[current].beats[data_beat].kind
+          && m_axis_tlast == records[current].beats[data_beat].last,
+        $sformatf("record of stream %0d beat %0d", records[current].stream, data_beat));
     data_beat++;
     if (data_beat == RECORD_BEATS) begin
+      records[current].taken = 1'b1;
+      records[current].finished = sched_all_cycle;
       data_beat = -1;
       records_seen++;
     end
   endtask
+
+  // Events of one counter for a stream since a cycle mark
+  function automatic int record_events(int stream, longint mark, counter_e counter);
+    int events = 0;
+    foreach (count_log[i]) begin
+      if (count_log[i].cycle >= mark && count_log[i].stream == stream
+          && count_log[i].counter == counter)
+        events++;
+    end
+    return events;
+  endfunction
+
+  // SYMBOLS, DROPPED and STALE events for a stream since a cycle mark
+  function automatic int any_record_events(int stream, longint mark);
+    return record_events(stream, mark, CNT_SYMBOLS) + record_events(stream, mark, CNT_DROPPED) +
+        record_events(stream, mark, CNT_STALE);
+  endfunction
 
   initial begin
     rst_n               = 1'b0;
@@ -402,6 +567,10 @@ module tb_fmg_out_buf;
     chan_out_beat       = '0;
     m_axis_tready       = 1'b1;
     for (int s = 0; s < NUM_SLOTS; s++) sched_all_epoch[s] = EPOCH_W'(s % 16);
+    foreach (found_frames[s]) begin
+      found_frames[s] = 0;
+      shown_frame[s]  = NO_FRAME;
+    end
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     if (m_axis_tvalid || out_regs_busy) fail("active after reset");
@@ -410,7 +579,7 @@ module tb_fmg_out_buf;
     // with two headers due in consecutive cycles
     ready_mode = READY_HIGH;
     fork
-      send_record(20, 1'b1, 1'b1);
+      send_record(20, 1'b1);
       begin
         post_header(0, 40, 1'b0, 1'b1, 1'b0);
         post_header(1, 60, 1'b0, 1'b1, 1'b0);
@@ -423,7 +592,7 @@ module tb_fmg_out_buf;
 
     // A header due while its own stream's record is stalled must wait
     ready_mode = READY_LOW;
-    send_record(5, 1'b0, 1'b1);
+    send_record(5, 1'b0);
     post_header(5, 10, 1'b0, 1'b0, 1'b0);
     repeat (40) @(negedge clk);
     check(frames[$].seen == 1'b0, "header passed its own stalled record");
@@ -437,9 +606,9 @@ module tb_fmg_out_buf;
     last_frame_stream = -1;
     fork
       begin
-        send_record(7, 1'b0, 1'b1);
-        send_record(8, 1'b1, 1'b1);
-        send_record(7, 1'b0, 1'b1);
+        send_record(7, 1'b0);
+        send_record(8, 1'b1);
+        send_record(7, 1'b0);
       end
       begin
         repeat (30) @(negedge clk);
@@ -454,18 +623,16 @@ module tb_fmg_out_buf;
 
     // A full buffer drops the whole record, later records still fit
     ready_mode  = READY_LOW;
-    for (int r = 0; r < 5; r++) send_record(21 + r, 1'b0, 1'b1);
-    send_record(26, 1'b0, 1'b0);
-    dropped_expected++;
+    for (int r = 0; r < 5; r++) send_record(21 + r, 1'b0);
+    send_record(26, 1'b0, FATE_NO_ROOM);
     repeat (10) @(negedge clk);
     ready_mode = READY_HIGH;
     repeat (120) @(negedge clk);
-    send_record(27, 1'b0, 1'b1);
+    send_record(27, 1'b0);
     wait_idle();
 
     // Stale records and headers are dropped and counted
-    send_record(3, 1'b0, 1'b0, int'(sched_all_epoch[3]) + 1);
-    stale_expected++;
+    send_record(3, 1'b0, FATE_STALE, int'(sched_all_epoch[3]) + 1);
     post_header(6, 30, 1'b0, 1'b0, 1'b1, int'(sched_all_epoch[6]) + 1);
     post_header(9, 400, 1'b0, 1'b0, 1'b1);
     repeat (10) @(negedge clk);
@@ -478,7 +645,7 @@ module tb_fmg_out_buf;
     ready_mode = READY_RANDOM;
     for (int r = 0; r < 6; r++) begin
       fork
-        send_record(r, r[0], 1'b1);
+        send_record(r, r[0]);
         post_header(28 + (r % 4), 50 + 10 * r, 1'b0, 1'b0, 1'b0);
       join
       wait_idle();
@@ -578,18 +745,18 @@ module tb_fmg_out_buf;
       drops = dropped_events.size();
       block_output(23);
       order.push_back(frames.size() - 1);
-      for (int r = 0; r < 5; r++) send_record(24 + r % 4, 1'b0, 1'b1);
+      for (int r = 0; r < 5; r++) send_record(24 + r % 4, 1'b0);
       for (int k = 0; k < 4; k++) begin
         post_header(15, 20, 1'b0, 1'b0, 1'b0);
         if (k != 3) order.push_back(frames.size() - 1);
       end
       fork
-        send_record(29, 1'b0, 1'b0);
+        send_record(29, 1'b0, FATE_NO_ROOM);
         post_header(15, 20, 1'b0, 1'b0, 1'b0);
       join
       order.push_back(frames.size() - 1);
       frames[$-1].overflowed = 1'b1;
-      dropped_expected += 2;
+      dropped_expected++;
       repeat (10) @(negedge clk);
       check(dropped_events.size() == drops + 2, "DROPPED events of a record and a FRAME");
       if (dropped_events.size() == drops + 2) begin
@@ -615,10 +782,162 @@ module tb_fmg_out_buf;
     post_header(17, 30, 1'b0, 1'b1, 1'b0);
     wait_idle();
 
+    // Records of a replaced frame, each case on its own stream after one
+    // FRAME has left
+    ready_mode = READY_HIGH;
+    begin
+      int     stream;
+      int     previous;
+      int     record;
+      int     frame;
+      longint mark;
+
+      // Previous frame after the new FRAME has left, then the new frame's own
+      stream = 8;
+      post_header(stream, 20, 1'b0, 1'b1, 1'b0);
+      wait_idle();
+      send_record(stream, 1'b0);
+      previous = shown_frame[stream];
+      post_header(stream, 20, 1'b0, 1'b1, 1'b0);
+      wait_idle();
+      mark = cycle;
+      send_record(stream, 1'b1, FATE_KEEP, -1, previous);
+      wait_idle();
+      check(any_record_events(stream, mark) == 0, "count event for a record of a replaced frame");
+      mark = cycle;
+      send_record(stream, 1'b0);
+      wait_idle();
+      check(record_events(stream, mark, CNT_SYMBOLS) == 1, "new frame's own record not counted");
+
+      // Header in the cycle the new FRAME is loaded, one before its release
+      stream = 9;
+      post_header(stream, 20, 1'b0, 1'b1, 1'b0);
+      wait_idle();
+      send_record(stream, 1'b0);
+      wait_idle();
+      previous = shown_frame[stream];
+      post_header(stream, 30, 1'b0, 1'b1, 1'b0);
+      mark   = cycle;
+      record = make_record(stream, FATE_KEEP, -1, previous);
+      drive_record_at(record, frames[$].release_cycle - 1'b1);
+      wait_idle();
+      check(any_record_events(stream, mark) == 0,
+            "count event for a record met by its new FRAME's load");
+      send_record(stream, 1'b1);
+      wait_idle();
+
+      // One cycle earlier the record is kept, and the FRAME waits behind it
+      stream = 10;
+      post_header(stream, 20, 1'b0, 1'b1, 1'b0);
+      wait_idle();
+      previous = shown_frame[stream];
+      post_header(stream, 30, 1'b0, 1'b0, 1'b0);
+      frame  = frames.size() - 1;
+      record = make_record(stream, FATE_KEEP, -1, previous);
+      drive_record_at(record, frames[frame].release_cycle - CYCLE_W'(2));
+      wait_idle();
+      check(
+          records[record].taken && frames[frame].seen
+              && frames[frame].shown == records[record].finished + CYCLE_W'(2),
+          $sformatf(
+          "FRAME behind a record shown %0d cycles after its last beat",
+          cycle_offset(
+              frames[frame].shown, records[record].finished
+          )
+          ));
+
+      // New FRAME shown and held by a stalled sink
+      stream = 11;
+      post_header(stream, 20, 1'b0, 1'b1, 1'b0);
+      wait_idle();
+      previous   = shown_frame[stream];
+      ready_mode = READY_LOW;
+      post_header(stream, 12, 1'b0, 1'b1, 1'b0);
+      frame = frames.size() - 1;
+      repeat (20) @(negedge clk);
+      mark = cycle;
+      send_record(stream, 1'b0, FATE_KEEP, -1, previous);
+      repeat (10) @(negedge clk);
+      check(
+          !frames[frame].seen && m_axis_tvalid && m_axis_tid == STREAM_W'(stream)
+              && m_axis_tuser == REC_FRAME,
+          "new FRAME not held on the bus");
+      ready_mode = READY_HIGH;
+      wait_idle();
+      check(any_record_events(stream, mark) == 0,
+            "count event for a record behind a stalled FRAME");
+
+      // Stale as well as replaced: counted in STALE
+      stream = 12;
+      post_header(stream, 20, 1'b0, 1'b1, 1'b0);
+      wait_idle();
+      previous = shown_frame[stream];
+      post_header(stream, 20, 1'b0, 1'b1, 1'b0);
+      wait_idle();
+      mark = cycle;
+      send_record(stream, 1'b0, FATE_STALE, int'(sched_all_epoch[stream]) + 1, previous);
+      wait_idle();
+      check(record_events(stream, mark, CNT_STALE) == 1 && any_record_events(stream, mark) == 1,
+            "stale record of a replaced frame not counted in STALE");
+
+      // Replaced and without room: not counted in DROPPED, while a record
+      // of another stream behind it still is
+      stream = 13;
+      post_header(stream, 20, 1'b0, 1'b1, 1'b0);
+      wait_idle();
+      previous = shown_frame[stream];
+      post_header(stream, 20, 1'b0, 1'b1, 1'b0);
+      wait_idle();
+      ready_mode = READY_LOW;
+      for (int r = 0; r < 5; r++) send_record(21 + r, 1'b0);
+      mark = cycle;
+      send_record(stream, 1'b0, FATE_NO_ROOM, -1, previous);
+      send_record(26, 1'b0, FATE_NO_ROOM);
+      repeat (10) @(negedge clk);
+      check(record_events(stream, mark, CNT_DROPPED) == 0,
+            "record of a replaced frame counted in DROPPED");
+      check(record_events(26, mark, CNT_DROPPED) == 1, "record without room not dropped");
+      ready_mode = READY_HIGH;
+      wait_idle();
+      send_record(stream, 1'b0);
+      wait_idle();
+    end
+
+    // Random records of the previous frame around a new FRAME, with a
+    // record of the new frame after it and random backpressure
+    ready_mode = READY_RANDOM;
+    for (int k = 0; k < 40; k++) begin
+      int stream;
+      int previous;
+      int lead;
+      stream = int'($urandom_range(0, NUM_STREAMS - 1));
+      if (found_frames[stream] != shown_frame[stream] + 1) begin
+        post_header(stream, 20, 1'b0, 1'b0, 1'b0);
+        wait_idle();
+      end
+      previous = shown_frame[stream];
+      lead = int'($urandom_range(12, 60));
+      fork
+        post_header(stream, lead, 1'b0, 1'b0, 1'b0);
+        begin
+          repeat ($urandom_range(0, lead + 10)) @(negedge clk);
+          send_record(stream, $urandom_range(0, 1), FATE_KEEP, -1, previous);
+          if ($urandom_range(0, 1)) begin
+            repeat ($urandom_range(0, 8)) @(negedge clk);
+            send_record(stream, $urandom_range(0, 1), FATE_KEEP, -1, previous);
+          end
+        end
+      join
+      wait_idle();
+      if ($urandom_range(0, 1)) send_record(stream, 1'b0);
+    end
+    ready_mode = READY_HIGH;
+    wait_idle();
+
     // Reset during a record and with a header pending
     ready_mode = READY_LOW;
     fork
-      send_record(18, 1'b0, 1'b1);
+      send_record(18, 1'b0);
       post_header(19, 200, 1'b0, 1'b0, 1'b0);
     join
     send_record_part(4, 40);
@@ -628,7 +947,7 @@ module tb_fmg_out_buf;
       post_header(2, 30, 1'b0, 1'b1, 1'b0);
       begin
         @(negedge clk);
-        send_record(6, 1'b1, 1'b1);
+        send_record(6, 1'b1);
       end
     join
     wait_idle();
@@ -649,8 +968,10 @@ module tb_fmg_out_buf;
           "CNT_FRAMES %0d against %0d FRAMEs sent", frames_counted, frames_seen));
     check(symbols_counted == records_seen, $sformatf(
           "CNT_SYMBOLS %0d against %0d SYMBOL records sent", symbols_counted, records_seen));
-    $display("records %0d, headers %0d, stalled %0d, dropped %0d, stale %0d", records_seen,
-             frames_seen, stalled_counted, dropped_counted, stale_counted);
+    check(replaced_records > 0, "no record of a replaced frame exercised");
+    $display("records %0d, headers %0d, stalled %0d, dropped %0d, stale %0d, replaced %0d",
+             records_seen, frames_seen, stalled_counted, dropped_counted, stale_counted,
+             replaced_records);
     if (errors != 0) fail($sformatf("%0d mismatches", errors));
     $display("PASS: %s", TEST_NAME);
     $finish;
