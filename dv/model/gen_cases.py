@@ -412,7 +412,52 @@ def replace_cases():
     item.spec = replace(item.spec, data_symbols=2)
     return [
         Case("replace_slip", "a frame replaced while its last started window calls a slip", [item]),
+        Case(
+            "replace_order",
+            "a late FRAME decided on the last sample of a window of the frame it replaces",
+            [order_stream()],
+        ),
+        Case(
+            "replace_order32",
+            "the same at 3.3 Msps on stream 3 of 32, with a weaker first path found by the far scan",
+            [order_echo_stream()],
+        ),
     ]
+
+
+# Records of a replaced frame against the new FRAME
+
+
+def order_stream():
+    # At 0.5 Msps a decision is late, so the new FRAME falls due two cycles after
+    # it. Symbol 6 of the first frame ends on the sample that posts the second
+    # frame's job, so its record reaches the output buffer after that FRAME.
+    # One more sample of gap moves the window clear.
+    item = stream(0, cp=8, rate=0.5e6, frames=2, config=StreamConfig(symbols=12), gaps=(476, 3000), seed=5000)
+    item.spec = replace(item.spec, data_symbols=2)
+    return item
+
+
+def order_echo_stream():
+    # The first path lies 1.5 dB under an echo 164 samples later. Symbol 4 of
+    # the first frame ends on the sample that posts the second frame's job.
+    # There is no noise because most windows lie over the gaps, and the phase
+    # of a noise-only window is not held to the model's within its bound.
+    config = StreamConfig(symbols=12, xcorr_early=48, far_reach=224)
+    item = stream(
+        3,
+        cp=32,
+        rate=3.3e6,
+        frames=2,
+        config=config,
+        cfo=-0.201,
+        seed=30021,
+        lead=300,
+        gaps=(522, 4500),
+        static_taps=((0.0, 164 / 3.3), (-1.5, 0.0)),
+    )
+    item.spec = replace(item.spec, data_symbols=0)
+    return item
 
 
 # FRAMEs that wait behind an earlier FRAME of their stream
