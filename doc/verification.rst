@@ -71,6 +71,18 @@ records. A frame decided while four FRAMEs of its stream wait must replace
 the newest of them, which DROPPED and the later ``frame`` fields count. The
 scoreboard checks the order of held FRAMEs in every test.
 
+The ``replace_order`` tests aim at a SYMBOL record of a replaced frame that
+is still on its way when the new frame's FRAME goes out. Both streams run
+slower than 8 Msps, so every decision is late and its FRAME falls due two
+cycles after it. The second preamble is placed so that the last sample of
+one of the first frame's windows (symbol 6 at 0.5 Msps, symbol 4 at
+3.3 Msps behind an echo) posts the second frame's job. The window has
+started, but its record reaches the output buffer about 400 cycles after
+the new FRAME is shown, so the buffer must discard it. The scoreboard
+fails any SYMBOL record whose frame count differs from the FRAME ahead of
+it, and the model marks the record optional, so the block may send it only
+ahead of the new FRAME.
+
 Coverage
 --------
 

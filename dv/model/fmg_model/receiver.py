@@ -36,6 +36,7 @@ WINDOW_CYCLES = 256
 READ_START_SLACK = 64
 SLIP_POST_MIN = 900
 SLIP_POST_MAX = 1100
+RECORD_ARRIVAL_MAX = 1180
 
 
 @dataclass
@@ -375,6 +376,7 @@ class SymbolResult:
     optional: bool = False
     window_free: bool = False
     alternate: int = None
+    read: "ReadStart" = None
 
 
 @dataclass
@@ -385,6 +387,7 @@ class FrameResult:
     symbols: list = field(default_factory=list)
     section_b_window: int = 0
     release: int = 0
+    leave: int = 0
     resume: int = 0
     search_sample: int = 0
     reentry: int = 0
@@ -533,7 +536,8 @@ class StreamModel:
             if frame is None:
                 break
             if result.frames:
-                self.cut_short(result.frames[-1], frame, arrival, n0, tracking)
+                shown = max(frame.leave, self.arrival(decision.post_index))
+                self.cut_short(result.frames[-1], frame, arrival, shown, n0, tracking)
             result.frames.append(frame)
             frame_count += 1
 
@@ -554,7 +558,7 @@ class StreamModel:
         self.next_cfg = None
         return changed
 
-    def cut_short(self, tracked, frame, arrival, plateau_start, tracking):
+    def cut_short(self, tracked, frame, arrival, shown, plateau_start, tracking):
         """Mark the earlier frame's windows not started when the new decision arrives.
 
         The block drops them, but how many it still sends is free, so they stay
@@ -562,12 +566,19 @@ class StreamModel:
         its last sample is in, which the model knows only to within a few dozen
         samples, so both frames are unsettled when a window or the plateau lies
         that close to the edge.
+
+        A started window's record is discarded at the output buffer when the new
+        FRAME is first shown no later than the cycle after its header arrives.
+        The new FRAME is shown no sooner than shown, so a record whose header
+        may arrive in the cycle before that or later is optional too.
         """
         for symbol in tracked.symbols:
             started = max(symbol.window + FFT_SIZE, tracked.release)
             if abs(started - arrival) < SETTLE_MARGIN:
                 tracked.settled = frame.settled = False
             if started > arrival and not symbol.optional:
+                symbol.optional = True
+            if symbol.read is not None and symbol.read.high + RECORD_ARRIVAL_MAX >= shown - 1:
                 symbol.optional = True
         frame.tracked_start = tracking
         if tracking and plateau_start - tracked.resume < SETTLE_MARGIN:
@@ -839,6 +850,7 @@ class StreamModel:
                     ambiguous=ambiguous,
                     window_free=window_free,
                     alternate=alternate,
+                    read=read,
                 )
             )
             frame.windows.append(start)
@@ -881,6 +893,7 @@ class StreamModel:
         # Search sample, unless the last window's read ends after it
         release = decision.section_b_body + 255 + int(np.ceil(DECISION_LATENCY * self.rate / CLOCK_HZ))
         frame.release = release
+        frame.leave = leave
         frame.resume = decision.post_index + self.job_samples + 1
         frame.search_sample = last_end + 1 + 64 + cp
         last_ready = self.arrival(last_end)

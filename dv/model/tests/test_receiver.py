@@ -378,7 +378,8 @@ def test_preamble_while_tracking_replaces_the_tracked_frame(table, reference):
     # next preamble arrives while the first frame is still tracked
     spec = st.StreamSpec(tid=0, frames=3, data_symbols=3, snr_db=30.0, gap=0, gap_jitter=0, seed=5)
     data = st.build_stream(spec, table)
-    result = rx.StreamModel(data.codes, rx.StreamConfig(symbols=8), reference, RATE_7MHZ).run()
+    model = rx.StreamModel(data.codes, rx.StreamConfig(symbols=8), reference, RATE_7MHZ)
+    result = model.run()
     assert not result.false_detections
     starts = [frame.decision.start_index for frame in result.frames]
     assert starts[:2] == [truth.start_index for truth in data.truth[:2]]
@@ -386,10 +387,13 @@ def test_preamble_while_tracking_replaces_the_tracked_frame(table, reference):
     first, second = result.frames[:2]
     assert second.tracked_start
     arrival = second.decision.post_index + 8
+    shown = max(second.leave, model.arrival(second.decision.post_index))
     kept = [symbol for symbol in first.symbols if not symbol.optional]
     assert 0 < len(kept) < 8
     for symbol in first.symbols:
-        assert symbol.optional == (max(symbol.window + FFT_SIZE, first.release) > arrival)
+        unstarted = max(symbol.window + FFT_SIZE, first.release) > arrival
+        behind = symbol.read.high + rx.RECORD_ARRIVAL_MAX >= shown - 1
+        assert symbol.optional == (unstarted or behind)
     assert not any(symbol.optional for symbol in second.symbols)
 
     # the dropped windows stay in the expected records, marked optional
@@ -398,6 +402,26 @@ def test_preamble_while_tracking_replaces_the_tracked_frame(table, reference):
     first_symbols = [record for record in records if record["kind"] == "SYMBOL" and record["frame"] == 0]
     assert len(first_symbols) == 8
     assert sum(record["ambiguous"] == 2 for record in first_symbols) == 8 - len(kept)
+
+
+@pytest.mark.parametrize("gap,optional", [(476, True), (486, False)])
+def test_started_window_behind_a_late_frame_is_optional(table, reference, gap, optional):
+    # At 0.5 Msps the second decision is late. With a gap of 476 samples symbol 6
+    # of the first frame ends on the sample that posts the second job, and ten
+    # samples later its record reaches the output buffer well before the FRAME.
+    spec = st.StreamSpec(tid=0, cp=8, rate=0.5e6, frames=2, data_symbols=2, gaps=(gap, 3000), seed=5000)
+    data = st.build_stream(spec, table)
+    model = rx.StreamModel(data.codes, rx.StreamConfig(cp_sel=3, symbols=12), reference, 0.5e6)
+    first, second = model.run().frames
+    decision = second.decision
+    assert model.arrival(decision.post_index) > second.leave
+
+    symbol = first.symbols[6]
+    assert symbol.window + FFT_SIZE - 1 == decision.post_index - (gap - 476)
+    assert max(symbol.window + FFT_SIZE, first.release) <= decision.post_index + 8
+    assert symbol.optional == optional
+    assert not any(item.optional for item in first.symbols[:6])
+    assert all(item.optional for item in first.symbols[7:])
 
 
 def test_search_resumes_on_cleared_sums_after_the_last_window(table, reference):
