@@ -7,7 +7,8 @@
 // the engine's frame count and any release cycle, so several of one stream
 // can wait together. We keep a small model of the FRAMEs waiting per stream
 // and check every FRAME beat, departure event and FRAME count event against
-// it, and rebuild the records on the bus to check the framing.
+// it. We rebuild the records on the bus to check their framing, and check
+// each SYMBOL record shown against the records the buffer should have kept.
 module fmg_out_buf_formal
   import fmg_pkg::*;
 #(
@@ -25,7 +26,8 @@ module fmg_out_buf_formal
     input logic                                       chan_out_valid,
     input record_beat_t                               chan_out_beat,
     input logic                                       m_axis_tready,
-    input logic                                       pick_header
+    input logic                                       pick_header,
+    input logic                                       pick_record
 );
 
   localparam int unsigned BEAT_W = $clog2(RECORD_DATA + 1);
@@ -203,6 +205,83 @@ module fmg_out_buf_formal
   assert property (@(posedge clk) !rst_n || !u_dut.accepting_q || (in_record_q &&
       32'(u_dut.fifo_count_q) + RECORD_DATA - 32'(in_beats_q) <= FIFO_DEPTH));
 
+  // Frame tag of the latest FRAME first shown per stream, 0 from reset
+  logic                       frame_shown;
+  frame_header_t              shown_header;
+  frame_tag_t                 frame_tag_q       [NUM_STREAMS];
+  frame_tag_t                 frame_tag_now     [NUM_STREAMS];
+
+  assign frame_shown = rst_n && m_axis_tvalid && !hold_q && (m_axis_tuser == REC_FRAME);
+  assign shown_header = frame_header_t'(m_axis_tdata);
+
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_frame_tag
+    assign frame_tag_now[s] = (frame_shown && m_axis_tid == STREAM_W'(s))
+        ? shown_header.frame_count[FRAME_TAG_W-1:0] : frame_tag_q[s];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        frame_tag_q[s] <= '0;
+      end else begin
+        frame_tag_q[s] <= frame_tag_now[s];
+      end
+    end
+  end
+
+  // Record headers, judged a cycle late. A header that reaches the buffer in
+  // cycle t is discarded if its frame tag is not the stream's tag in cycle t,
+  // or if a FRAME of its stream is first shown in cycle t + 1.
+  symbol_header_t             record_symbol;
+  logic                       record_header;
+  logic                       record_stale;
+  logic                       record_current;
+  logic                       pending_q;
+  logic        [STREAM_W-1:0] pending_stream_q;
+  frame_tag_t                 pending_tag_q;
+  frame_tag_t                 pending_latest_q;
+  logic                       record_discarded;
+  logic                       record_kept;
+
+  assign record_symbol = symbol_header_t'(chan_out_beat.data);
+  assign record_header = rst_n && chan_out_valid && !in_record_q;
+  assign record_stale = record_header
+      && (chan_out_beat.epoch != sched_all_epoch[chan_out_beat.stream]);
+  assign record_current = record_header && !record_stale;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= 1'b0;
+    end else begin
+      pending_q <= record_current;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pending_stream_q <= chan_out_beat.stream;
+    pending_tag_q    <= record_symbol.frame_count[FRAME_TAG_W-1:0];
+    pending_latest_q <= frame_tag_now[chan_out_beat.stream];
+  end
+
+  assign record_discarded = pending_q && ((pending_tag_q != pending_latest_q)
+      || (frame_shown && m_axis_tid == pending_stream_q));
+  assign record_kept = pending_q && !record_discarded;
+
+  // Records of each stream kept, up to the header of cycle t - 1
+  logic [RECORD_SEQ_W-1:0] records_in_q  [NUM_STREAMS];
+  logic [RECORD_SEQ_W-1:0] records_kept  [NUM_STREAMS];
+
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_records_in
+    assign records_kept[s] = records_in_q[s]
+        + RECORD_SEQ_W'(record_kept && pending_stream_q == STREAM_W'(s));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        records_in_q[s] <= '0;
+      end else begin
+        records_in_q[s] <= records_kept[s];
+      end
+    end
+  end
+
   if (RECORDS) begin : g_records
     // Records rebuilt on the bus
     logic                out_record_q;
@@ -259,14 +338,176 @@ module fmg_out_buf_formal
 
     c_stall_in_record :
     cover property (@(posedge clk) rst_n && hold_q && out_record_q && out_beats_q == BEAT_W'(1));
+
+    // SYMBOL headers and counts per stream
+    symbol_header_t                    shown_symbol;
+    count_event_t                      symbols_event;
+    logic           [NUM_STREAMS-1:0]  record_done;
+    logic           [RECORD_SEQ_W-1:0] headers_out_q    [NUM_STREAMS];
+    logic           [RECORD_SEQ_W-1:0] records_done_q   [NUM_STREAMS];
+    logic           [RECORD_SEQ_W-1:0] symbols_counted_q[NUM_STREAMS];
+
+    assign shown_symbol = symbol_header_t'(m_axis_tdata);
+    assign symbols_event = out_regs_count[CNT_SYMBOLS];
+
+    for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
+      logic [RECORD_SEQ_W-1:0] records_queued;
+      logic [RECORD_SEQ_W-1:0] symbols_counted;
+      logic [RECORD_SEQ_W-1:0] symbols_owed;
+
+      assign record_done[s] = accepted && m_axis_tuser == REC_DATA && m_axis_tlast
+          && m_axis_tid == STREAM_W'(s);
+      assign records_queued = records_kept[s] - headers_out_q[s];
+      assign symbols_counted = symbols_counted_q[s]
+          + RECORD_SEQ_W'(symbols_event.valid && symbols_event.stream == STREAM_W'(s));
+      assign symbols_owed = records_done_q[s] + RECORD_SEQ_W'(record_done[s]) - symbols_counted;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          headers_out_q[s]     <= '0;
+          records_done_q[s]    <= '0;
+          symbols_counted_q[s] <= '0;
+        end else begin
+          if (accepted && m_axis_tuser == REC_SYMBOL && m_axis_tid == STREAM_W'(s)) begin
+            headers_out_q[s] <= headers_out_q[s] + 1'b1;
+          end
+          records_done_q[s]    <= records_done_q[s] + RECORD_SEQ_W'(record_done[s]);
+          symbols_counted_q[s] <= symbols_counted;
+        end
+      end
+
+      // Only kept records are shown, and none twice
+      a_symbol_kept :
+      assert property (@(posedge clk) !rst_n || !m_axis_tvalid || m_axis_tuser != REC_SYMBOL ||
+          m_axis_tid != STREAM_W'(s) || (records_queued != '0 && !records_queued[RECORD_SEQ_W-1]));
+
+      // SYMBOLS counts a record when its last beat is taken, at most a cycle late
+      a_symbols_counted :
+      assert property (@(posedge clk) !rst_n || symbols_owed == '0 ||
+          (symbols_owed == RECORD_SEQ_W'(1) && record_done[s]));
+    end
+
+    a_symbols_stream :
+    assert property (@(posedge clk) !rst_n || !symbols_event.valid ||
+        32'(symbols_event.stream) < NUM_STREAMS);
+
+    // A SYMBOL header carries the tag of the latest FRAME of its stream shown
+    // before it
+    a_symbol_tag :
+    assert property (@(posedge clk) !rst_n || !m_axis_tvalid || m_axis_tuser != REC_SYMBOL ||
+        (32'(m_axis_tid) < NUM_STREAMS &&
+         shown_symbol.frame_count[FRAME_TAG_W-1:0] == frame_tag_q[m_axis_tid]));
+
+    // One record picked at random. If kept, it is the stream's next record on
+    // the bus once the kept records ahead of it have left, with its own
+    // header and data beats in order.
+    typedef enum logic [1:0] {
+      TRACK_IDLE,
+      TRACK_DECIDE,
+      TRACK_QUEUED,
+      TRACK_SENDING
+    } track_e;
+
+    track_e                     track_q;
+    logic                       track_input_q;
+    logic    [  STREAM_W-1:0]   track_stream_q;
+    logic    [OUT_DATA_W-1:0]   track_header_q;
+    logic    [RECORD_SEQ_W-1:0] track_position_q;
+    logic    [OUT_DATA_W-1:0]   track_in_sum_q;
+    logic    [OUT_DATA_W-1:0]   track_out_sum_q;
+    logic    [OUT_DATA_W-1:0]   track_out_sum;
+    logic                       track_due;
+    logic                       track_shown;
+    logic                       track_beat;
+
+    assign track_due = (track_q == TRACK_QUEUED) || (track_q == TRACK_DECIDE && record_kept);
+    assign track_shown = track_due && m_axis_tvalid && m_axis_tuser == REC_SYMBOL
+        && m_axis_tid == track_stream_q && headers_out_q[track_stream_q] == track_position_q;
+    assign track_beat = (track_q == TRACK_SENDING) && accepted && m_axis_tuser == REC_DATA
+        && m_axis_tid == track_stream_q;
+    assign track_out_sum = {track_out_sum_q[OUT_DATA_W-2:0], track_out_sum_q[OUT_DATA_W-1]}
+        ^ m_axis_tdata;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        track_q       <= TRACK_IDLE;
+        track_input_q <= 1'b0;
+      end else begin
+        case (track_q)
+          TRACK_IDLE: begin
+            if (record_current && pick_record) begin
+              track_q <= TRACK_DECIDE;
+            end
+          end
+          TRACK_DECIDE: begin
+            if (record_discarded) begin
+              track_q <= TRACK_IDLE;
+            end else if (track_shown && accepted) begin
+              track_q <= TRACK_SENDING;
+            end else begin
+              track_q <= TRACK_QUEUED;
+            end
+          end
+          TRACK_QUEUED: begin
+            if (track_shown && accepted) begin
+              track_q <= TRACK_SENDING;
+            end
+          end
+          default: begin
+            if (track_beat && m_axis_tlast) begin
+              track_q <= TRACK_IDLE;
+            end
+          end
+        endcase
+        if (track_q == TRACK_IDLE && record_current && pick_record) begin
+          track_input_q <= 1'b1;
+        end else if (chan_out_valid && in_record_q && chan_out_beat.last) begin
+          track_input_q <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (track_q == TRACK_IDLE) begin
+        track_stream_q   <= chan_out_beat.stream;
+        track_header_q   <= chan_out_beat.data;
+        track_position_q <= records_kept[chan_out_beat.stream];
+        track_in_sum_q   <= '0;
+      end else if (track_input_q && chan_out_valid && in_record_q) begin
+        track_in_sum_q <= {track_in_sum_q[OUT_DATA_W-2:0], track_in_sum_q[OUT_DATA_W-1]}
+            ^ chan_out_beat.data;
+      end
+      if (track_q != TRACK_SENDING) begin
+        track_out_sum_q <= '0;
+      end else if (track_beat) begin
+        track_out_sum_q <= track_out_sum;
+      end
+    end
+
+    a_track_header :
+    assert property (@(posedge clk) !rst_n || !track_shown || m_axis_tdata == track_header_q);
+
+    a_track_data :
+    assert property (@(posedge clk) !rst_n || !track_beat || !m_axis_tlast ||
+        track_out_sum == track_in_sum_q);
+
+    // Discards of both kinds, and a kept record shown after a FRAME of its
+    // stream with a nonzero tag
+    c_discard_replaced :
+    cover property (@(posedge clk) rst_n && record_discarded && pending_latest_q == 2'd1 &&
+        pending_tag_q == 2'd0);
+
+    c_discard_loaded :
+    cover property (@(posedge clk) rst_n && record_discarded && pending_tag_q == pending_latest_q &&
+        shown_header.frame_count[FRAME_TAG_W-1:0] != pending_tag_q);
+
+    c_symbol_after_frame :
+    cover property (@(posedge clk) rst_n && accepted && m_axis_tuser == REC_SYMBOL &&
+        frame_tag_q[m_axis_tid] != '0);
   end
 
   if (FRAMES) begin : g_frames
-    // Beats seen for the first time, and what the count bus reports
-    frame_header_t                                       shown_header;
-    logic                                                frame_shown;
-    logic                                                record_stale;
-    logic                                                record_taken;
+    // What the count bus reports
     count_event_t                                        stale_event;
     count_event_t                                        dropped_event;
     logic          [     EPOCH_W-1:0]                    epoch_q          [NUM_STREAMS];
@@ -283,8 +524,7 @@ module fmg_out_buf_formal
     logic          [ NUM_STREAMS-1:0]                    dropped_owed_q;
     logic          [ NUM_STREAMS-1:0]                    tracked_lost;
 
-    // Records of each stream taken in and sent
-    logic          [RECORD_SEQ_W-1:0]                    records_in_q     [NUM_STREAMS];
+    // Records of each stream sent
     logic          [RECORD_SEQ_W-1:0]                    records_out_q    [NUM_STREAMS];
 
     // One header picked at random, checked field by field when it is shown
@@ -293,23 +533,17 @@ module fmg_out_buf_formal
     logic                                                tracked_shown;
     logic          [     CYCLE_W-1:0]                    tracked_ahead;
 
-    assign shown_header = frame_header_t'(m_axis_tdata);
-    assign frame_shown = rst_n && m_axis_tvalid && !hold_q && (m_axis_tuser == REC_FRAME);
-    assign record_stale = chan_out_valid && !in_record_q
-        && (chan_out_beat.epoch != sched_all_epoch[chan_out_beat.stream]);
-    assign record_taken = chan_out_valid && !in_record_q && !record_stale;
     assign stale_event = out_regs_count[CNT_STALE];
     assign dropped_event = out_regs_count[CNT_DROPPED];
 
     // Arrivals, discards and DROPPED counts a cycle late. A FRAME stops
     // waiting in the cycle before it is first shown, so we learn in cycle t
     // whether it still waited in cycle t - 1, and judge the arrival of that
-    // cycle then.
-    header_entry_t                    arrival_header_q;
-    logic          [ NUM_STREAMS-1:0] arrival_q;
-    logic          [ NUM_STREAMS-1:0] discarded_q;
-    logic          [ NUM_STREAMS-1:0] dropped_q;
-    logic          [RECORD_SEQ_W-1:0] arrival_records_q[NUM_STREAMS];
+    // cycle then. The records kept ahead of it are known by then as well.
+    header_entry_t                   arrival_header_q;
+    logic          [NUM_STREAMS-1:0] arrival_q;
+    logic          [NUM_STREAMS-1:0] discarded_q;
+    logic          [NUM_STREAMS-1:0] dropped_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -326,8 +560,7 @@ module fmg_out_buf_formal
     end
 
     always_ff @(posedge clk) begin
-      arrival_header_q  <= ft_out_header;
-      arrival_records_q <= records_in_q;
+      arrival_header_q <= ft_out_header;
     end
 
     for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
@@ -378,7 +611,7 @@ module fmg_out_buf_formal
         if (arrival_q[s]) begin
           frames_next[waiting_next-1]  = arrival_header_q.header.frame_count;
           epochs_next[waiting_next-1]  = arrival_header_q.header.epoch;
-          records_next[waiting_next-1] = arrival_records_q[s];
+          records_next[waiting_next-1] = records_in_q[s];
         end
       end
 
@@ -386,14 +619,10 @@ module fmg_out_buf_formal
         if (!rst_n) begin
           waiting_q[s]      <= '0;
           dropped_owed_q[s] <= 1'b0;
-          records_in_q[s]   <= '0;
           records_out_q[s]  <= '0;
         end else begin
           waiting_q[s]      <= waiting_next;
           dropped_owed_q[s] <= overflow[s] && !dropped_q[s];
-          if (record_taken && chan_out_beat.stream == STREAM_W'(s)) begin
-            records_in_q[s] <= records_in_q[s] + 1'b1;
-          end
           if (accepted && m_axis_tuser == REC_DATA && m_axis_tlast && m_axis_tid == STREAM_W'(s))
           begin
             records_out_q[s] <= records_out_q[s] + 1'b1;

@@ -18,6 +18,7 @@ module fmg_out_buf_formal_tb;
   record_beat_t                               chan_out_beat;
   logic                                       m_axis_tready;
   logic                                       pick_header;
+  logic                                       pick_record;
 
   fmg_out_buf_formal #(
       .NUM_STREAMS(NUM_STREAMS),
@@ -31,7 +32,8 @@ module fmg_out_buf_formal_tb;
       .chan_out_valid     (chan_out_valid),
       .chan_out_beat      (chan_out_beat),
       .m_axis_tready      (m_axis_tready),
-      .pick_header        (pick_header)
+      .pick_header        (pick_header),
+      .pick_record        (pick_record)
   );
 
   always #1 clk = !clk;
@@ -56,10 +58,19 @@ module fmg_out_buf_formal_tb;
   int                  frames_shown;
   int                  frames_dropped;
   int                  frames_stale;
+  int                  records_discarded;
+  int                  records_replaced;
+  int                  records_tracked;
 
   always @(posedge clk) begin
     if (u_harness.accepted && u_harness.m_axis_tuser != REC_FRAME) beats_accepted++;
-    if (u_harness.rst_n && u_harness.g_frames.frame_shown) frames_shown++;
+    if (u_harness.record_discarded) begin
+      beats_accepted += RECORD_DATA + 1;
+      records_discarded++;
+      if (u_harness.pending_tag_q == u_harness.pending_latest_q) records_replaced++;
+    end
+    if (u_harness.g_records.track_shown && u_harness.accepted) records_tracked++;
+    if (u_harness.frame_shown) frames_shown++;
     if (u_harness.rst_n && u_harness.out_regs_count[CNT_DROPPED].valid) frames_dropped++;
     if (u_harness.rst_n && u_harness.out_regs_count[CNT_STALE].valid) frames_stale++;
   end
@@ -74,6 +85,7 @@ module fmg_out_buf_formal_tb;
     chan_out_beat       = '0;
     m_axis_tready       = 1'b0;
     pick_header         = 1'b0;
+    pick_record         = 1'b0;
     beats_taken         = 0;
     beats_accepted      = 0;
     record_beat         = -1;
@@ -84,6 +96,9 @@ module fmg_out_buf_formal_tb;
     frames_shown        = 0;
     frames_dropped      = 0;
     frames_stale        = 0;
+    records_discarded   = 0;
+    records_replaced    = 0;
+    records_tracked     = 0;
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       phase = (cycle / 701) % 4;
       if (cycle % 701 == 0) begin
@@ -123,12 +138,14 @@ module fmg_out_buf_formal_tb;
       endcase
       ft_out_header.release_cycle = u_harness.sched_all_cycle + ahead;
       pick_header = ($urandom % 3) == 0;
+      pick_record = ($urandom % 2) == 0;
 
       // Records, some of them stale, with room kept below the drop limit
       chan_out_valid = 1'b0;
       if (record_beat >= 0) begin
         chan_out_valid = ($urandom % 4) != 0;
-      end else if (beats_taken - beats_accepted + RECORD_DATA + 1 < OUTSTANDING_MAX && ($urandom % 3) == 0) begin
+      end else if (u_harness.rst_n && beats_taken - beats_accepted + RECORD_DATA + 1 < OUTSTANDING_MAX
+          && ($urandom % 3) == 0) begin
         chan_out_valid = 1'b1;
       end
       chan_out_beat = record_beat_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
@@ -139,6 +156,10 @@ module fmg_out_buf_formal_tb;
           record_taken = record_epoch == sched_all_epoch[record_stream];
           chan_out_beat.kind = REC_SYMBOL;
           chan_out_beat.last = 1'b0;
+          // Mostly the tag of the latest FRAME of the stream, otherwise any
+          if (($urandom % 6) != 0) begin
+            chan_out_beat.data[FRAME_TAG_W-1:0] = u_harness.frame_tag_now[record_stream];
+          end
         end else begin
           chan_out_beat.kind = REC_DATA;
           chan_out_beat.last = record_beat == RECORD_DATA - 1;
@@ -156,7 +177,10 @@ module fmg_out_buf_formal_tb;
     end
     $display("formal_out_buf_sim: %0d FRAMEs shown, %0d DROPPED, %0d STALE", frames_shown,
              frames_dropped, frames_stale);
-    if (frames_shown == 0 || frames_dropped == 0 || frames_stale == 0) begin
+    $display("formal_out_buf_sim: %0d records discarded (%0d behind a FRAME loaded with them), %0d tracked records shown",
+             records_discarded, records_replaced, records_tracked);
+    if (frames_shown == 0 || frames_dropped == 0 || frames_stale == 0 || records_discarded == 0
+        || records_replaced == 0 || records_tracked == 0) begin
       $fatal(1, "FAIL: formal_out_buf_sim left a case out");
     end
     $display("PASS: formal_out_buf_sim");
