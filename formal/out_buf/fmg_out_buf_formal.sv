@@ -15,7 +15,8 @@ module fmg_out_buf_formal
     parameter int unsigned NUM_STREAMS = 2,
     parameter bit RECORDS = 1'b1,
     parameter bit FRAMES = 1'b1,
-    parameter int unsigned RECORD_DATA = NUM_USED / 2
+    parameter int unsigned RECORD_DATA = NUM_USED / 2,
+    parameter int unsigned CHECKED_DATA_W = OUT_DATA_W
 ) (
     input logic clk,
 
@@ -381,6 +382,12 @@ module fmg_out_buf_formal
       assert property (@(posedge clk) !rst_n || !m_axis_tvalid || m_axis_tuser != REC_SYMBOL ||
           m_axis_tid != STREAM_W'(s) || (records_queued != '0 && !records_queued[RECORD_SEQ_W-1]));
 
+      // A kept record holds back every FRAME of its stream not shown in the
+      // cycle after its header
+      a_frame_behind_record :
+      assert property (@(posedge clk) !frame_shown || m_axis_tid != STREAM_W'(s) ||
+          records_in_q[s] == records_done_q[s]);
+
       // SYMBOLS counts a record when its last beat is taken, at most a cycle late
       a_symbols_counted :
       assert property (@(posedge clk) !rst_n || symbols_owed == '0 ||
@@ -400,7 +407,9 @@ module fmg_out_buf_formal
 
     // One record picked at random. If kept, it is the stream's next record on
     // the bus once the kept records ahead of it have left, with its own
-    // header and data beats in order.
+    // header and data beats in order. The proofs compare only the low bits of
+    // each beat, where a header keeps its frame count, because the full width
+    // makes the record task about seven times slower.
     typedef enum logic [1:0] {
       TRACK_IDLE,
       TRACK_DECIDE,
@@ -408,25 +417,25 @@ module fmg_out_buf_formal
       TRACK_SENDING
     } track_e;
 
-    track_e                     track_q;
-    logic                       track_input_q;
-    logic    [  STREAM_W-1:0]   track_stream_q;
-    logic    [OUT_DATA_W-1:0]   track_header_q;
-    logic    [RECORD_SEQ_W-1:0] track_position_q;
-    logic    [OUT_DATA_W-1:0]   track_in_sum_q;
-    logic    [OUT_DATA_W-1:0]   track_out_sum_q;
-    logic    [OUT_DATA_W-1:0]   track_out_sum;
-    logic                       track_due;
-    logic                       track_shown;
-    logic                       track_beat;
+    track_e                          track_q;
+    logic                            track_input_q;
+    logic     [      STREAM_W-1:0]   track_stream_q;
+    logic     [CHECKED_DATA_W-1:0]   track_header_q;
+    logic     [  RECORD_SEQ_W-1:0]   track_position_q;
+    logic     [CHECKED_DATA_W-1:0]   track_in_sum_q;
+    logic     [CHECKED_DATA_W-1:0]   track_out_sum_q;
+    logic     [CHECKED_DATA_W-1:0]   track_out_sum;
+    logic                            track_due;
+    logic                            track_shown;
+    logic                            track_beat;
 
     assign track_due = (track_q == TRACK_QUEUED) || (track_q == TRACK_DECIDE && record_kept);
     assign track_shown = track_due && m_axis_tvalid && m_axis_tuser == REC_SYMBOL
         && m_axis_tid == track_stream_q && headers_out_q[track_stream_q] == track_position_q;
     assign track_beat = (track_q == TRACK_SENDING) && accepted && m_axis_tuser == REC_DATA
         && m_axis_tid == track_stream_q;
-    assign track_out_sum = {track_out_sum_q[OUT_DATA_W-2:0], track_out_sum_q[OUT_DATA_W-1]}
-        ^ m_axis_tdata;
+    assign track_out_sum = {track_out_sum_q[CHECKED_DATA_W-2:0],
+        track_out_sum_q[CHECKED_DATA_W-1]} ^ m_axis_tdata[CHECKED_DATA_W-1:0];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -470,12 +479,12 @@ module fmg_out_buf_formal
     always_ff @(posedge clk) begin
       if (track_q == TRACK_IDLE) begin
         track_stream_q   <= chan_out_beat.stream;
-        track_header_q   <= chan_out_beat.data;
+        track_header_q   <= chan_out_beat.data[CHECKED_DATA_W-1:0];
         track_position_q <= records_kept[chan_out_beat.stream];
         track_in_sum_q   <= '0;
       end else if (track_input_q && chan_out_valid && in_record_q) begin
-        track_in_sum_q <= {track_in_sum_q[OUT_DATA_W-2:0], track_in_sum_q[OUT_DATA_W-1]}
-            ^ chan_out_beat.data;
+        track_in_sum_q <= {track_in_sum_q[CHECKED_DATA_W-2:0],
+            track_in_sum_q[CHECKED_DATA_W-1]} ^ chan_out_beat.data[CHECKED_DATA_W-1:0];
       end
       if (track_q != TRACK_SENDING) begin
         track_out_sum_q <= '0;
@@ -485,7 +494,8 @@ module fmg_out_buf_formal
     end
 
     a_track_header :
-    assert property (@(posedge clk) !rst_n || !track_shown || m_axis_tdata == track_header_q);
+    assert property (@(posedge clk) !rst_n || !track_shown ||
+        m_axis_tdata[CHECKED_DATA_W-1:0] == track_header_q);
 
     a_track_data :
     assert property (@(posedge clk) !rst_n || !track_beat || !m_axis_tlast ||

@@ -59,7 +59,7 @@ module fmg_out_buf_formal_tb;
   int                  frames_dropped;
   int                  frames_stale;
   int                  records_discarded;
-  int                  records_replaced;
+  int                  records_same_cycle;
   int                  records_tracked;
 
   always @(posedge clk) begin
@@ -67,7 +67,7 @@ module fmg_out_buf_formal_tb;
     if (u_harness.record_discarded) begin
       beats_accepted += RECORD_DATA + 1;
       records_discarded++;
-      if (u_harness.pending_tag_q == u_harness.pending_latest_q) records_replaced++;
+      if (u_harness.pending_tag_q == u_harness.pending_latest_q) records_same_cycle++;
     end
     if (u_harness.g_records.track_shown && u_harness.accepted) records_tracked++;
     if (u_harness.frame_shown) frames_shown++;
@@ -97,7 +97,7 @@ module fmg_out_buf_formal_tb;
     frames_dropped      = 0;
     frames_stale        = 0;
     records_discarded   = 0;
-    records_replaced    = 0;
+    records_same_cycle    = 0;
     records_tracked     = 0;
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       phase = (cycle / 701) % 4;
@@ -144,8 +144,8 @@ module fmg_out_buf_formal_tb;
       chan_out_valid = 1'b0;
       if (record_beat >= 0) begin
         chan_out_valid = ($urandom % 4) != 0;
-      end else if (u_harness.rst_n && beats_taken - beats_accepted + RECORD_DATA + 1 < OUTSTANDING_MAX
-          && ($urandom % 3) == 0) begin
+      end else if (u_harness.rst_n && ($urandom % 3) == 0
+          && beats_taken - beats_accepted + RECORD_DATA + 1 < OUTSTANDING_MAX) begin
         chan_out_valid = 1'b1;
       end
       chan_out_beat = record_beat_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
@@ -177,10 +177,10 @@ module fmg_out_buf_formal_tb;
     end
     $display("formal_out_buf_sim: %0d FRAMEs shown, %0d DROPPED, %0d STALE", frames_shown,
              frames_dropped, frames_stale);
-    $display("formal_out_buf_sim: %0d records discarded (%0d behind a FRAME loaded with them), %0d tracked records shown",
-             records_discarded, records_replaced, records_tracked);
+    $display("formal_out_buf_sim: %0d records discarded (%0d with a FRAME loaded), %0d tracked",
+             records_discarded, records_same_cycle, records_tracked);
     if (frames_shown == 0 || frames_dropped == 0 || frames_stale == 0 || records_discarded == 0
-        || records_replaced == 0 || records_tracked == 0) begin
+        || records_same_cycle == 0 || records_tracked == 0) begin
       $fatal(1, "FAIL: formal_out_buf_sim left a case out");
     end
     $display("PASS: formal_out_buf_sim");
