@@ -409,7 +409,7 @@ module fmg_out_buf_formal
     // the bus once the kept records ahead of it have left, with its own
     // header and data beats in order. The proofs compare only the low bits of
     // each beat, where a header keeps its frame count, because the full width
-    // makes the record task about seven times slower.
+    // makes the record task about eight times slower.
     typedef enum logic [1:0] {
       TRACK_IDLE,
       TRACK_DECIDE,
