@@ -1000,9 +1000,9 @@ default build (32 streams, 16-bit samples), with the RAM macros as black
 boxes (``syn/area.sh``). The budgets are in ``syn/area_budgets.txt``, and the
 target marks every unit over its budget and fails. The figures below were
 measured by ``make area``, the output buffer and the window reader on
-this file's RTL by the same ``syn/area.sh`` after their FRAME queue
-change, and the other units before it, with RTL that has not changed
-since. The count is not the
+this file's RTL by the same ``syn/area.sh`` (the output buffer after its
+discard of a replaced frame's late records), and the other units before
+those changes, with RTL that has not changed since. The count is not the
 flow's cell count. It maps every adder and multiplier to plain gates, so a
 multiplier counts about a quarter more than under yosys's Booth mapping,
 which the flow uses, but it is fast, repeatable and the same for every unit.
@@ -1019,10 +1019,10 @@ Unit                   Cells     Flops    Budget    Before the area work
 ``fmg_win_reader``     46,527    6,575    40,000    50,954
 ``fmg_fft``            44,963    7,803    45,000    44,963
 ``fmg_chan_est``       105,646   11,708   95,000    141,862
-``fmg_out_buf``        28,673    6,512    34,000    33,014
+``fmg_out_buf``        29,251    6,607    34,000    33,014
 ``fmg_regs``           37,750    5,497    40,000    120,851
 ``fmg_ref_ram``        50        1        100       50
-units together         756,051            750,000   1,598,669
+units together         756,629            750,000   1,598,669
 ====================== ========= ======== ========= =====================
 
 Inside the fine-timing engine the cross-correlation is 168,189 cells

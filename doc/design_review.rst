@@ -8,7 +8,9 @@ first target run added R3. The far-path scan (R4) and the search while a
 frame is tracked (R5) were reviewed the same way before their RTL was
 written, and R6 to R8 list faults found while building and testing. R9-1
 is a fault found by testing, and the rest of R9 comes from the review of
-its fix, the output buffer's FRAME queue, before its RTL was written. Each
+its fix, the output buffer's FRAME queue, before its RTL was written. R10
+comes from the review of the output buffer's discard of a replaced frame's
+late SYMBOL records, before its RTL was written. Each
 row gives the failing case, its severity, the fix now in the specification,
 and the test or run that covers it. A row whose cover is not yet in place
 says so, and the README lists it among the known issues.
@@ -761,3 +763,56 @@ first draft, each now fixed in the design.
      - ``queue_single`` (two FRAMEs waiting with ``tready`` high) and the
        model self-test that each of its decisions comes before the previous
        FRAME's release.
+   * - R10-1
+     - A replaced frame's window ends on the sample that posts the new
+       frame's job at 0.5 Msps. Its record reaches the output buffer about
+       1,000 cycles after the new FRAME is first shown and is discarded, but
+       the model counted it as required because its window had started.
+     - high
+     - The model also marks a record optional when its header may reach the
+       output buffer in or after the cycle before the new FRAME can first be
+       shown, and the specification states the rule under Accuracy against
+       the model. The scoreboard checks every SYMBOL record's frame count
+       against the FRAME ahead of it.
+     - Top-level ``replace_order`` and ``replace_order32``, in which the
+       scoreboard fails a SYMBOL record whose frame count differs from the
+       FRAME ahead of it, and the model self-test
+       ``test_started_window_behind_a_late_frame_is_optional``.
+   * - R10-2
+     - A record of a replaced frame that is also of an old epoch, or that
+       would not fit behind a stalled sink, had no stated outcome or counter.
+     - medium
+     - The buffer decides in a stated order: old epoch (``STALE``), behind a
+       later frame's FRAME (no count), no room (``DROPPED``).
+     - The output buffer unit test's stale and replaced case and its
+       replaced case behind a full buffer, and the ``out_buf`` proofs.
+   * - R10-3
+     - A record that arrives in the cycle before a FRAME of its stream is
+       loaded is kept, so the FRAME must wait for it from the next cycle,
+       and the text did not say when a new record starts to hold a FRAME
+       back.
+     - medium
+     - A record kept at its header in cycle ``t`` holds back every FRAME of
+       its stream not shown by cycle ``t + 1``.
+     - The output buffer unit test's case with the header one cycle before
+       the FRAME's load, and the checker's ``a_record_kept``.
+   * - R10-4
+     - The per-stream text said a record is discarded when it arrives after
+       the new FRAME was shown, which misses a header that arrives in the
+       cycle before.
+     - low
+     - The text gives the same cycle as Output records.
+     - Text only.
+   * - R10-5
+     - The text said such a record can only come from a window started when
+       the later frame was decided, but windows are dropped when the
+       decision reaches the window reader.
+     - low
+     - The text names the decision's arrival at the window reader.
+     - Text only.
+   * - R10-6
+     - The design notes did not say that a discarded record's data beats
+       are dropped with it and that it puts nothing on the count bus.
+     - low
+     - The design notes say both.
+     - The checker's ``a_behind_data_dropped`` and ``a_behind_not_counted``.

@@ -76,15 +76,12 @@ is still on its way when the new frame's FRAME goes out. Every decision in
 them is late, so its FRAME falls due two cycles after it. At 0.5 Msps the
 rate makes it late, and at 3.3 Msps the first path, found 164 samples
 ahead of the echo, moves the last section-B sample that far forward. The
-second preamble is placed so that the last sample of
-one of the first frame's windows (symbol 6 at 0.5 Msps, symbol 4 at
-3.3 Msps behind an echo) posts the second frame's job. The window has
-started, but its record reaches the output buffer after the new FRAME is
-shown, so the buffer must discard it. Before the buffer did so, that record
-left 432 and 420 cycles after the new FRAME, and both tests failed. The
-scoreboard fails any SYMBOL record whose frame count differs from the FRAME
-ahead of it, and the model marks the record optional, so the block may send
-it only ahead of the new FRAME.
+second preamble is placed so that the last sample of one of the first
+frame's windows (symbol 6 at 0.5 Msps, symbol 4 at 3.3 Msps) posts the
+second frame's job. The window has started, but its record reaches the
+output buffer after the new FRAME is shown, so the buffer must discard it.
+The scoreboard fails any SYMBOL record whose frame count differs from the
+FRAME ahead of it, and the model marks the record optional.
 
 Coverage
 --------

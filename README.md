@@ -11,7 +11,7 @@ follows it with the area work on every large unit: the fine-timing engine's
 near and far scans are one lag-serial cross-correlation, the register
 file's counters live in a RAM, and the correlator, channel estimator,
 metric and NCO lanes share or narrow their arithmetic, every result
-bit-identical. The units together went from 1,598,669 to 756,051 generic
+bit-identical. The units together went from 1,598,669 to 756,629 generic
 cells, and the full design met 425 MHz at synthesis (+164.1 ps at the slow
 corner) before its output buffer gained a queue of FRAMEs for a stream
 that is decided again before its FRAME has left. Of its sign-off, the stated-length target runs pass but
@@ -118,7 +118,7 @@ are from the separate runs each row names.
 | Line and branch coverage | 90% each | 97.9% lines (712 of 727), 99.1% branches (1,344 of 1,356), 55 of 55 cover points, over the 1- and 8-stream builds, on this tree | `make coverage` inside `.ci/run` |
 | Formal proofs | pass | 24 of 24 proofs and their five concurrent-SVA simulations (bounds in Formal proofs, "Results"), on this tree, the output buffer's with queued FRAMEs of a stream and the engine's FRAME header spacing among them | `make formal` inside `.ci/run` |
 | Mutants | all killed, at most two waived | 54 killed, 1 waived with its reason, 3 proved equivalent (m40 by `formal/pilot_busy`, m06 by `formal/est_busy`, m53 by `formal/pilot_finish`) and 1 whose line is gone (m11), of 59 rows (deliberate one-line RTL faults applied to copies, `dv/mutants/table.rst`). The kills come from `make mutants` inside `.ci/run` on this tree, which killed 54 of the 59 rows it ran. Run alone, m06, m40 and m53 survive their tests | `make mutants` inside `.ci/run` |
-| Generic area of the default build | units together under 750,000 cells, each unit under its budget | missed: 756,051 cells for the units together (1,598,669 before the area work). Four units over their budgets, the fine-timing engine at 349,152 against 250,000 (Area by unit) | `make area` |
+| Generic area of the default build | units together under 750,000 cells, each unit under its budget | missed: 756,629 cells for the units together (1,598,669 before the area work). Four units over their budgets, the fine-timing engine at 349,152 against 250,000 (Area by unit) | `make area` |
 | Clock at the ASAP7 slow corner, after synthesis | 425 MHz (2,353 ps), no negative slack | met before the FRAME queue change of the output buffer and window reader, which has not been synthesized: the full default build (32 streams, 16 bits) has a worst setup slack of +164.1 ps at the slow corner and no failing endpoint, 952,442 cells, 95,048 flops, 271 RAM macros, 284,628 um2. Worst hold slack at the fast corner -2.0 ps before layout (known issues). The run took 2 hours 4 minutes and 3.1 GB on the loaded machine, on this tree's RTL (commit e13c1f7). The one-stream build also meets it, by +1.8 ps, on a path from the engine's buffer select into the history's macro address (771,866 cells, 75,223 flops, 199 macros, 138,555 um2, hold -2.0 ps before layout, 1 hour 48 minutes, commit e042b71) | `make synth`, `make synth SYN_PARAMS="NUM_STREAMS 1" SYN_VARIANT=base_s1` |
 | Layouts | every unit: every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | with `rst_n` timed in every unit run, `fmg_ref_ram`, `fmg_ingress` (32 streams), `fmg_out_buf` (8 streams, on this tree's RTL), `fmg_ft_queue`, `fmg_fft_reorder`, the FFT's DELAY 1, 2, 4 and 8 stages and `fmg_sync_reset` are signed off, with no recovery or removal miss (worst removal +18.9 ps). `fmg_regs` at 1 stream, `fmg_cfo`, `fmg_ft_ref`, `fmg_nco_lane` and two more FFT stages were signed off only with `rst_n` untimed and not laid out again, `fmg_win_reader` changed and has not been laid out, `fmg_history` at 1 stream missed hold after two attempts (-194.5 ps at its best), and the correlator and the fine-timing engine contain leaves over 40,000 cells with no smaller size (Layout by unit) | `make pnr` |
 | RTL with the ASAP7 macro models | passes | `queue_single32` (32 streams, with the output buffer's FRAME queue in register-file macros) passes on this tree. `single_smoke` (1 stream) and `aligned32` (32 streams) passed before the FRAME queue change, after the RAM wrapper lost its read hold in the history and reorder banks, and were not run again | `make gates-macros GATES_STREAMS=32 GATES_TEST=queue_single32`, `make gates-macros`, `make gates-macros GATES_STREAMS=32 GATES_TEST=aligned32` |
@@ -254,10 +254,11 @@ output scaling and tag registers (about 100 cells), is not laid out alone.
 as black boxes) and compares them with `syn/area_budgets.txt`. Each unit's
 count beside its budget, and what was done to reach it, is in the design
 notes ("Area budgets" and each unit's section). The units
-together are 756,051 cells against a budget of 750,000, with the output
-buffer (28,673) and the window reader measured again after the FRAME
-queue change by the same `syn/area.sh` and the other units as `make area`
-gave them before it. Over their
+together are 756,629 cells against a budget of 750,000, with the output
+buffer (29,251) measured again after its discard of a replaced frame's late
+records, the window reader after the FRAME queue change, both by the same
+`syn/area.sh`, and the other units as `make area` gave them before those
+changes. Over their
 budgets are the fine-timing engine (349,152 against 250,000, with its
 cross-correlation at 168,189 against 120,000, its metric at 97,923
 against 70,000, its snapshot at 70,075 against 30,000 and each NCO lane at
@@ -332,10 +333,12 @@ test: the failing tests stay in the suite.
   test's job cycles and `aligned32_far`, and a cross-correlation peak of zero after a found
   metric peak (XC-4) is reached by no test case, so only the checker's
   `a_no_far_hit_at_zero` watches it.
-- The frame tag on slips and window ends is 2 bits. It relies on two found
-  frames of a stream lying at least about 9,000 cycles apart and on a
-  window's slip or end arriving within about 3,000 cycles of its launch.
-  These are estimates, not checked by an assertion.
+- The frame tag on slips, window ends and the output buffer's record check
+  is 2 bits. It relies on two found frames of a stream lying at least about
+  9,000 cycles apart, on a window's slip or end arriving within about 3,000
+  cycles of its launch, and on a SYMBOL header reaching the output buffer
+  within about 1,200 cycles of its window's launch. These are estimates,
+  not checked by an assertion.
 - Residual CFO misses 2% in single frames, after two attempts. Through the
   design at the stated length the worst frame is 3.04% (SUI-3) and 3.05%
   (mobile), and 12 of 7,980 and 17 of 7,974 frames lie over 2%, with an RMS
@@ -411,23 +414,6 @@ test: the failing tests stay in the suite.
   of a record drop, which only the output buffer unit test drives. With
   `tready` high the `queue_*` tests reach two waiting FRAMEs of a stream,
   not the three that the specification allows.
-- A FRAME can leave ahead of a SYMBOL record of its stream's previous
-  frame, where the specification says it leaves only after every earlier
-  record of its stream. The output buffer holds a FRAME back only for
-  records already in its buffer, so a record whose window read started
-  just before the next frame's decision, and which is still in the FFT,
-  the estimator or the equalizer, follows that frame's FRAME when the
-  FRAME falls due soon after its decision, as a late one does. A probe run
-  on the one-stream build, which is not in the suite, showed it: one stream
-  at 0.5 Msps, a 1/32 prefix, SYMBOLS 12, no noise, seed 5000 of the case
-  generator, and two bursts of the preamble, the FCH and two symbols, the
-  second starting 476 samples after the first ends, so that a symbol
-  window of the first frame ends on the sample that posts the second
-  frame's job. Symbol 6 of frame 0 left after frame 1's FRAME. With the
-  second burst one sample later that window ends two samples earlier, and
-  the order held. Holding a FRAME for records from their window's launch
-  would change the output buffer's interface with the window reader and
-  has not been done.
 - Pilot drift is tracked, without noise, below 0.227 sample a symbol (710
   ppm at a 1/4 prefix, 861 ppm at 1/32). Noise narrows it.
 - The FFT's output value is undefined while `out_valid` is low, because the
@@ -487,7 +473,7 @@ test: the failing tests stay in the suite.
   349,152 cells against 250,000 (its cross-correlation 168,189 against
   120,000), the channel estimator 105,646 against 95,000, the correlator
   55,164 against 45,000 and the window reader 46,527 against 40,000
-  (`make area`), and the units together are 756,051 against 750,000. The
+  (`make area`), and the units together are 756,629 against 750,000. The
   second attempt, carry-save trees written as full adders with the carry
   as a select and squarers built from their partial products, brought the
   cross-correlation to 117,441 cells and the units together to 708,782,
