@@ -29,7 +29,7 @@ Testbench                  Builds                  Covers
 ``tb_fmg_chan_est``        16 streams              estimate, equalizer and reliability against ``chan_vectors.py``, slips
 ``tb_fmg_chan_rotate``     fixed                   the rotation CORDIC bit-exact against ``rotate_vectors.py``
 ``tb_fmg_chan_pilot``      4 streams               ``busy`` to each done, one done a start, zero window, drift step against the angle
-``tb_fmg_out_buf``         32 streams              record FIFO, drops, FRAME release order, backpressure
+``tb_fmg_out_buf``         32 streams              record FIFO, drops, FRAME release order, backpressure, records of a replaced frame
 ``tb_fmg_regs``            1, 8, 32 streams        register map, access errors, counter drains and wait states, interrupts, preamble table
 ``tb_fmg_ram``             fixed                   both RAM wrappers built with the ASAP7 macros against their behavioural builds
 ========================== ======================= ==================================================================================
@@ -70,6 +70,18 @@ frame's SYMBOL records must follow its own FRAME and STALLED must match the
 records. A frame decided while four FRAMEs of its stream wait must replace
 the newest of them, which DROPPED and the later ``frame`` fields count. The
 scoreboard checks the order of held FRAMEs in every test.
+
+The ``replace_order`` tests aim at a SYMBOL record of a replaced frame that
+is still on its way when the new frame's FRAME goes out. Every decision in
+them is late, so its FRAME falls due two cycles after it. At 0.5 Msps the
+rate makes it late, and at 3.3 Msps the first path, found 164 samples
+ahead of the echo, moves the last section-B sample that far forward. The
+second preamble is placed so that the last sample of one of the first
+frame's windows (symbol 6 at 0.5 Msps, symbol 4 at 3.3 Msps) posts the
+second frame's job. The window has started, but its record reaches the
+output buffer after the new FRAME is shown, so the buffer must discard it.
+The scoreboard fails any SYMBOL record whose frame count differs from the
+FRAME ahead of it, and the model marks the record optional.
 
 Coverage
 --------
