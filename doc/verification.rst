@@ -193,16 +193,16 @@ Results
 -------
 
 The last ``make coverage``, run by ``.ci/run`` on this tree, gave these
-figures, and its runs took 297 s. An earlier run took about 8 minutes from an empty ``build/cov``
+figures, and its runs took 224 s. An earlier run took about 8 minutes from an empty ``build/cov``
 inside a CI run on an eight-core machine.
 
 =================== ====================== =============================================
 Measure             Result                 Target
 =================== ====================== =============================================
-line coverage       97.9% (712 of 727)     90%
-branch coverage     99.1% (1,344 of 1,356) 90%
+line coverage       97.9% (714 of 729)     90%
+branch coverage     99.1% (1,346 of 1,358) 90%
 cover points        55 of 55 hit           all
-runs                89 passed, 0 failed    all pass
+runs                90 passed, 0 failed    all pass
 =================== ====================== =============================================
 
 The coverage runs use the 1- and 8-stream builds, so the 32-stream tests

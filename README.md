@@ -114,25 +114,25 @@ are from the separate runs each row names.
 | Residual CFO, 10 dB | at most 2% of the spacing | SUI-3: RMS 0.429%, 99.9th percentile 2.11%, worst 3.04% over 7,980 frames, 12 of them over 2%. Mobile SUI-3: RMS 0.508%, 99.9th percentile 2.24%, worst 3.05% over 7,974 frames, 17 of them over 2%. Design and model alike. Missed per frame (known issues) | the two runs above |
 | Equalized-carrier error by level, SUI-1, 30 dB | within 64 LSB RMS and 256 LSB peak | worst record RMS and peak, taken component by component (known issues), at 0, -9, -18, -27, -36, -45, -54 and -63 dB: 12.6/50, 10.0/34, 11.4/59, 9.1/37, 12.0/38, 15.8/115, 10.8/38 and 9.3/39 LSB. Frames were found at every level, so the sweep did not reach a level where detection stops | `make -C dv/tb test TESTS=level_sweep` |
 | Dropped samples, 32 streams at 11 Msps | none over 200 frames each | none: 32 streams at 11 Msps, 200 frames each (1,056-sample frames of preamble, FCH and one symbol at a 1/32 prefix, gaps of 700 to 763 samples), 6,400 of 6,400 frames found and matched, OVERFLOW zero on every stream, all 10 parts pass | `dv/tb/targets.sh target_nodrop 0 9 2` on commit e042b71 |
-| Tests | all pass | 107 passed, 0 failed, no known failures, on this tree, the nine `queue_*` top-level tests of FRAMEs that wait behind an earlier FRAME of their stream among them. Each of those nine failed before the output buffer's FRAME queue | `make test` inside `.ci/run` |
-| Line and branch coverage | 90% each | 97.9% lines (712 of 727), 99.1% branches (1,344 of 1,356), 55 of 55 cover points, over the 1- and 8-stream builds, on this tree | `make coverage` inside `.ci/run` |
-| Formal proofs | pass | 24 of 24 proofs and their five concurrent-SVA simulations (bounds in Formal proofs, "Results"), on this tree, the output buffer's with queued FRAMEs of a stream and the engine's FRAME header spacing among them | `make formal` inside `.ci/run` |
+| Tests | all pass | 109 passed, 0 failed, no known failures, on this tree, the nine `queue_*` top-level tests of FRAMEs that wait behind an earlier FRAME of their stream and the two `replace_order` tests of a replaced frame's record that reaches the output buffer behind the new FRAME among them | `make test` inside `.ci/run` |
+| Line and branch coverage | 90% each | 97.9% lines (714 of 729), 99.1% branches (1,346 of 1,358), 55 of 55 cover points, over the 1- and 8-stream builds, on this tree | `make coverage` inside `.ci/run` |
+| Formal proofs | pass | 24 of 24 proofs and their five concurrent-SVA simulations (bounds in Formal proofs, "Results"), on this tree, the output buffer's with queued FRAMEs of a stream and its discard of a replaced frame's late records, and the engine's FRAME header spacing among them | `make formal` inside `.ci/run` |
 | Mutants | all killed, at most two waived | 54 killed, 1 waived with its reason, 3 proved equivalent (m40 by `formal/pilot_busy`, m06 by `formal/est_busy`, m53 by `formal/pilot_finish`) and 1 whose line is gone (m11), of 59 rows (deliberate one-line RTL faults applied to copies, `dv/mutants/table.rst`). The kills come from `make mutants` inside `.ci/run` on this tree, which killed 54 of the 59 rows it ran. Run alone, m06, m40 and m53 survive their tests | `make mutants` inside `.ci/run` |
 | Generic area of the default build | units together under 750,000 cells, each unit under its budget | missed: 756,629 cells for the units together (1,598,669 before the area work). Four units over their budgets, the fine-timing engine at 349,152 against 250,000 (Area by unit) | `make area` |
-| Clock at the ASAP7 slow corner, after synthesis | 425 MHz (2,353 ps), no negative slack | met before the FRAME queue change of the output buffer and window reader, which has not been synthesized: the full default build (32 streams, 16 bits) has a worst setup slack of +164.1 ps at the slow corner and no failing endpoint, 952,442 cells, 95,048 flops, 271 RAM macros, 284,628 um2. Worst hold slack at the fast corner -2.0 ps before layout (known issues). The run took 2 hours 4 minutes and 3.1 GB on the loaded machine, on this tree's RTL (commit e13c1f7). The one-stream build also meets it, by +1.8 ps, on a path from the engine's buffer select into the history's macro address (771,866 cells, 75,223 flops, 199 macros, 138,555 um2, hold -2.0 ps before layout, 1 hour 48 minutes, commit e042b71) | `make synth`, `make synth SYN_PARAMS="NUM_STREAMS 1" SYN_VARIANT=base_s1` |
+| Clock at the ASAP7 slow corner, after synthesis | 425 MHz (2,353 ps), no negative slack | met before the FRAME queue change of the output buffer and window reader and the output buffer's discard of a replaced frame's late records, which have not been synthesized in the full design: the full default build (32 streams, 16 bits) has a worst setup slack of +164.1 ps at the slow corner and no failing endpoint, 952,442 cells, 95,048 flops, 271 RAM macros, 284,628 um2. Worst hold slack at the fast corner -2.0 ps before layout (known issues). The run took 2 hours 4 minutes and 3.1 GB on the loaded machine, on the RTL of commit e13c1f7. The one-stream build also meets it, by +1.8 ps, on a path from the engine's buffer select into the history's macro address (771,866 cells, 75,223 flops, 199 macros, 138,555 um2, hold -2.0 ps before layout, 1 hour 48 minutes, commit e042b71) | `make synth`, `make synth SYN_PARAMS="NUM_STREAMS 1" SYN_VARIANT=base_s1` |
 | Layouts | every unit: every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | with `rst_n` timed in every unit run, `fmg_ref_ram`, `fmg_ingress` (32 streams), `fmg_out_buf` (8 streams, on this tree's RTL), `fmg_ft_queue`, `fmg_fft_reorder`, the FFT's DELAY 1, 2, 4 and 8 stages and `fmg_sync_reset` are signed off, with no recovery or removal miss (worst removal +18.9 ps). `fmg_regs` at 1 stream, `fmg_cfo`, `fmg_ft_ref`, `fmg_nco_lane` and two more FFT stages were signed off only with `rst_n` untimed and not laid out again, `fmg_win_reader` changed and has not been laid out, `fmg_history` at 1 stream missed hold after two attempts (-194.5 ps at its best), and the correlator and the fine-timing engine contain leaves over 40,000 cells with no smaller size (Layout by unit) | `make pnr` |
-| RTL with the ASAP7 macro models | passes | `queue_single32` (32 streams, with the output buffer's FRAME queue in register-file macros) passes on this tree. `single_smoke` (1 stream) and `aligned32` (32 streams) passed before the FRAME queue change, after the RAM wrapper lost its read hold in the history and reorder banks, and were not run again | `make gates-macros GATES_STREAMS=32 GATES_TEST=queue_single32`, `make gates-macros`, `make gates-macros GATES_STREAMS=32 GATES_TEST=aligned32` |
+| RTL with the ASAP7 macro models | passes | `queue_single32` and `replace_order32` (32 streams, with the output buffer's FRAME queue in register-file macros) and `single_smoke` (1 stream) pass on this tree. `aligned32` (32 streams) passed before the FRAME queue change, after the RAM wrapper lost its read hold in the history and reorder banks, and was not run again | `make gates-macros GATES_STREAMS=32 GATES_TEST=queue_single32`, `make gates-macros GATES_STREAMS=32 GATES_TEST=replace_order32`, `make gates-macros`, `make gates-macros GATES_STREAMS=32 GATES_TEST=aligned32` |
 | Gate-level checks, one-stream netlist | from X, every control output known after reset, and one top-level test passes | reset check passes, on a netlist from before the FRAME queue change: every control output known in all 413 cycles checked, on the flow's 771,866-cell netlist with the PDK's cell models (Icarus build 213 s and 8.8 GB, run 412 s and 3.3 GB). `single_smoke` has no result, because its Verilator build was stopped after 47 minutes in the inline stage (known issues) | `make gates-reset`, `make gates-test GATES_JOBS=1` with `GATES_NETLIST` naming the netlist of `make synth SYN_PARAMS="NUM_STREAMS 1" SYN_VARIANT=base_s1` on commit e042b71 |
 | Simulation speed | | 10,000 to 19,000 cycles/s a run with five runs side by side on a loaded 8-core machine | `make -C dv/tb test` (`build/tb/results.txt`) |
 | Target run time | | `target_sui3` and `target_mobile`, 40 parts (8,000 frames) each, in about 82 minutes each with 3 jobs, and `target_nodrop` 10 parts in about 23 minutes with 2 jobs, all three side by side with a synthesis and a layout on the shared 8-core machine (commit e042b71) | `dv/tb/targets.sh` |
-| CI time | half an hour | 46 minutes for `.ci/run` on a clean clone of this tree, on the shared machine while a layout ran | `.ci/run` |
+| CI time | half an hour | 32 minutes for `.ci/run` on a clean clone of this tree with an empty HOME, on the shared machine while a layout and two macro-model tests ran | `.ci/run` |
 
 ### Synthesis by unit
 
 `make synth` takes the full default build through the flow's hierarchical
 synthesis and times setup at the slow corner and hold at the fast one with
-ideal clocks. The table by unit comes from that one run, on this tree's RTL
-(commit e13c1f7). The worst path runs from the fine-timing engine's buffer
+ideal clocks. The table by unit comes from that one run, on the RTL of
+commit e13c1f7, before the output buffer and the window reader changed. The worst path runs from the fine-timing engine's buffer
 select through the metric's compare multiplier into `merge_even_q`.
 
 | Unit | Cells | Flops | RAM macros | Area (um2) | Worst setup slack (ps) | Worst hold slack (ps) |
@@ -300,8 +300,9 @@ test: the failing tests stay in the suite.
   the 310-cycle job budget (13 at the measured 304 cycles), at S = 32,
   E = 48, a 1/4 prefix and 11 Msps.
 - The full design met 425 MHz at synthesis (+164.1 ps) before the FRAME
-  queue change of the output buffer and window reader, which has not been
-  synthesized. Its worst hold slack before layout was -2.0 ps, on flops
+  queue change of the output buffer and window reader and the output
+  buffer's discard of a replaced frame's late records, which have not been
+  synthesized in the full design. Its worst hold slack before layout was -2.0 ps, on flops
   that drive a macro's write data directly in the engine, the correlator,
   the CFO unit and the ingress. The ingress and CFO layouts repair that
   case, the CFO's on an older commit, and the engine and the correlator
