@@ -190,16 +190,18 @@ Layouts made before this change left `rst_n` untimed in every unit. Their
 rows give setup and hold only and say "not re-run", and those units have to
 be laid out again before they are signed off. Cells are the flow's count
 after synthesis. The runs that time `rst_n` ran on commits 2e25212 to
-70db1d6. In between the RTL changed only where the FRAME queue, merged on
-1111dbe, touched the output buffer, the window reader and the wiring
-between them, and the output buffer was laid out after it, so every figure
-with recovery and removal is for this tree's RTL. Figures from commits
+70db1d6, and the output buffer's again on 353a04c. In between the RTL
+changed only where the FRAME queue, merged on 1111dbe, touched the output
+buffer, the window reader and the wiring between them, and where the
+output buffer came to discard a replaced frame's late records. The output
+buffer was laid out after both, so every figure with recovery and removal
+is for this tree's RTL. Figures from commits
 before e042b71 give the worst slack over both corners only. Note that at BC
 the flow's own worst hold slack and the OpenSTA figure in the table differ
 by about 2 ps either way (the ingress's first attempt had -0.14 ps from the
 flow against +2.0 ps from OpenSTA), while at WC they agree. The check fails
 if either is negative. On the shared machine an FFT stage of about 1,000
-cells took 4 to 10 minutes of flow, the output buffer at 8 streams 76, the
+cells took 4 to 10 minutes of flow, the output buffer at 8 streams 59, the
 register file 77 and `fmg_ft_ref` with its 8 macros 35, so we expect the
 whole list to take about a day. The runs marked not run were not reached.
 
@@ -213,7 +215,7 @@ whole list to take about a day. The runs marked not run were not reached.
 | `fmg_history` | 1 stream | 16,825 | 42 |  | hold -194.5 after clock-tree synthesis (best) | not timed | not timed | `pnr_history_s1`, e042b71 | not signed off after two attempts with `rst_n` untimed, both stopped in clock-tree synthesis by the repair's buffer cap, and not re-run since. The first left -279.3 ps hold on a macro's write data after 5,352 hold buffers, and the second, with `PNR_BUFFER_PERCENT=60`, -194.5 ps on `read_b_valid_q1` after 16,050. Its inputs drive flops and macro write data directly, and we think the clock tree that reaches its 42 macros arrives too late for the SDC's 117 ps minimum input delay, which only a unit laid out alone sees |
 | `fmg_cfo` | whole | 17,558 | 10 | +1,169.1 (worst) | +34.2 (worst) | not timed | not timed | `pnr_cfo`, bdab017 | not re-run. Signed off on commit bdab017 at 21,942 cells with `rst_n` untimed, changed since |
 | `fmg_win_reader` | 1 stream | 26,589 | 10 |  |  |  |  | `pnr_win_reader_s1` | not run. Its RTL changed with the FRAME queue on commit 1111dbe, and it has never been laid out |
-| `fmg_out_buf` | 8 streams | 11,699 | 16 | +217.0 / +837.2 | +62.5 / +10.0 | +1,593.3 / +1,755.0 | +72.2 / +60.2 | `pnr_out_buf_s8`, 1111dbe | signed off (76 minutes of flow) |
+| `fmg_out_buf` | 8 streams | 11,929 | 16 | +182.6 / +803.1 | +72.6 / +17.0 | +1,430.9 / +1,690.3 | +86.3 / +70.5 | `pnr_out_buf_s8`, 353a04c | signed off on the second attempt (59 minutes of flow), with the hold repair's buffer cap at 40% of the cells (`PNR_BUFFER_PERCENT=40`). The first, at the stock 20%, stopped in clock-tree synthesis after 3,106 hold buffers with -170.7 ps left on the FRAME queue macro's write data. Taken to the same step, the RTL before the record discard needed 2,355 |
 | `fmg_correlator` | sub-unit | 66,396 at 1 stream | 6 |  |  |  |  | below | not signed off: over 40,000 cells at 1 stream, and its only sub-unit, `fmg_correlator_norm` (7,508 cells), is not run. The rest, about 59,000 cells, has no smaller size |
 | `fmg_fine_timing` | sub-units | about 415,000 in its sub-units | 92 at 32 streams |  |  |  |  | below | not signed off: `fmg_ft_metric` (99,919 cells), `fmg_ft_xcorr_tree` (129,662) and `fmg_ft_xcorr_search` (76,621) have no size parameter and no sub-units, and only the NCO lane of the snapshot (92,762) can be laid out alone, which leaves about 35,000 of its cells out |
 | `fmg_fft` | 12 sub-units | 51,277 | 5 |  |  |  |  | below | not signed off: the reorder and the DELAY 1, 2, 4 and 8 stages are signed off with `rst_n` timed, the DELAY 16 and 128 stages only with it untimed, and the DELAY 32 and 64 stages and the three rotators not at all |
@@ -415,6 +417,15 @@ test: the failing tests stay in the suite.
   of a record drop, which only the output buffer unit test drives. With
   `tready` high the `queue_*` tests reach two waiting FRAMEs of a stream,
   not the three that the specification allows.
+- The discard of a replaced frame's record behind the new FRAME is checked
+  with gaps. No proof reaches such a record while the record FIFO is full,
+  where the discard comes before `DROPPED`, and none shows that a kept
+  record is shown in the end. The output buffer unit test drives both. In
+  `replace_order` and `replace_order32` the discarded window ends within
+  64 samples of the new decision, so the model leaves the first frame
+  unsettled and its records optional anyway, and the model's rule for a
+  started window's late record is checked only by the model's own
+  self-test.
 - Pilot drift is tracked, without noise, below 0.227 sample a symbol (710
   ppm at a 1/4 prefix, 861 ppm at 1/32). Noise narrows it.
 - The FFT's output value is undefined while `out_valid` is low, because the
